@@ -1,0 +1,572 @@
+=====================================
+Merak-TIADC Datapath and Unit Contract
+=====================================
+
+1. Conventions
+==============
+
+The block has one clock ``clk`` and one synchronous active-low reset ``rst_n``.
+A block is the set of sixteen samples that enters in one clock, one per
+sub-ADC, and lane ``k`` always carries sub-ADC ``k``. Sample ``n`` of the
+stream is lane ``n mod 16`` of block ``floor(n/16)``.
+
+A unit of latency ``L`` presents in cycle ``t+L`` the result for the input it
+sampled in cycle ``t``. Cycle 0 is the first cycle in which ``rst_n`` is high
+after a reset. All shared widths, tag fields, latencies and register offsets
+are localparams in ``rtl/mk_defs.vh``. Fixed filter taps are the generated
+tables of ``rtl/mk_coeffs.vh`` (section 8).
+
+The following operators define every rounding point. All intermediate sums are
+exact integers, so the order of additions inside a unit is free.
+
+.. list-table:: Arithmetic operators
+   :header-rows: 1
+
+   * - Operator
+     - Definition
+   * - ``rnd(v, s)``
+     - ``(v + 2^(s-1)) >>> s``, round half up, arithmetic shift
+   * - ``satW(v)``
+     - ``v`` clamped to ``[-2^(W-1), 2^(W-1)-1]``; the sample is marked
+       clipped when the clamp changes the value
+   * - ``cos_t(i)``
+     - for ``i`` in 0..4095 with ``q = i[11:10]`` and ``r = i[9:0]``:
+       ``cos_quarter(r)``, ``-cos_quarter(1024-r)``, ``-cos_quarter(r)``,
+       ``cos_quarter(1024-r)`` for ``q`` = 0, 1, 2, 3, where ``cos_quarter``
+       is the generated table ``round(131071*cos(pi/2*r/1024))``
+   * - ``idx(p)``
+     - ``((p + 2^19) >> 20) mod 4096`` for a 32-bit phase ``p``
+   * - ``sin_t(i)``
+     - ``cos_t((i - 1024) mod 4096)``
+
+2. Number Formats
+=================
+
+Each quantity has one format, listed below by its localparam names.
+
+.. list-table:: Formats
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Fraction bits
+     - Notes
+   * - ADC code ``c``
+     - 12
+     - 11
+     - two's complement, full scale is 1.0
+   * - Internal sample ``x``, ``y``
+     - 18 (``X_W``)
+     - 16
+     - range +-2
+   * - Output sample
+     - 16 (``OUT_W``)
+     - 15
+     - saturated
+   * - alpha, beta, phi state
+     - 24 (``PAR_W``)
+     - 22
+     - clamp +-0.25, +-0.25, +-0.1 (``*_LIMIT``)
+   * - ``g``
+     - 20 (``G_W``)
+     - 18
+     - gain reciprocal
+   * - ``o``
+     - 30 (``O_W``)
+     - 29
+     - offset term with the rounding constant included
+   * - ``hinv``
+     - 20 (``HINV_W``)
+     - 18
+     - ``1/h(0, phi)``
+   * - ``hp1``, ``hp2``, ``hp3``
+     - 20, 17, 14
+     - 22
+     - ``hinv*phi^l``
+   * - Filter tap
+     - 24 (``COEF_W``)
+     - 20
+     - generated, sum of powers of two
+   * - Phase
+     - 32 (``PHASE_W``)
+     - 32
+     - fraction of a turn
+
+3. Block Tag
+============
+
+Every block carries a tag of ``TAG_W`` bits through the signal path. Data
+registers are not reset, but tag valid bits are, so every unit treats the data
+of a block whose tag valid bit is low as zero, both as its own output and as a
+tap of any window.
+
+.. list-table:: Tag fields
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``TAG_VALID``
+     - 0
+     - block valid
+   * - ``TAG_BANK``
+     - 1
+     - parameter bank used by this block (0 A, 1 B)
+   * - ``TAG_MODEL``
+     - 2
+     - mismatch model of that bank (0 timing, 1 bandwidth)
+   * - ``TAG_FORM``
+     - 3
+     - 0 GSI, 1 aGSI
+   * - ``TAG_ITER``
+     - 6:4
+     - iteration count 0 to 6 (7 acts as 6)
+   * - ``TAG_WINV``
+     - 7
+     - a filter window of this block reached an invalid block
+   * - ``TAG_EVT``
+     - 11:8
+     - guard event flags (``EVT_*``)
+   * - ``TAG_RES``
+     - 27:12
+     - lane was a reserved instant
+   * - ``TAG_CLIP``
+     - 43:28
+     - lane over-range or saturated on its path
+
+4. Signal Path
+==============
+
+4.1 mk_ingest
+-------------
+
+The lane delay ``D_k`` (``LANE_DELAY`` bits ``2k+1:2k``) delays lane ``k``, so
+the aligned block of cycle ``t`` holds lane ``k`` from input cycle ``t-D_k``.
+Its valid bit is the AND of ``s_adc_valid`` over the sixteen input cycles
+``t-D_k``, and its over-range bits come with their lanes. The lane with delay 0
+is the latest lane, and latency is counted from it.
+
+The tag of the aligned block of cycle ``t`` takes ``TAG_BANK`` and
+``TAG_MODEL`` from ``bank_active`` and ``bank_model`` of mk_pbank in cycle
+``t``, ``TAG_FORM`` and ``TAG_ITER`` from the configuration in cycle ``t``,
+``TAG_RES`` from ``sched_res_mask`` in cycle ``t`` and ``TAG_CLIP`` from the
+aligned over-range bits. ``TAG_WINV`` and ``TAG_EVT`` start at zero.
+
+The output code of lane ``k`` is the aligned code, or zero if the block is
+invalid or lane ``k`` is reserved.
+
+Up to three reserved samples are exported per block in ascending lane order
+(slot 0 holds the lowest lane). A slot carries its lane, its raw aligned code
+(not zeroed), its phase from mk_calsched, its own over-range bit, the
+over-range bit of the lane before it (lane 15 of the previous aligned block for
+lane 0), and the block valid bit. The aligned over-range vector and block valid
+bit are exported every cycle for the guard's history. The export is aligned
+with the code output, ``LAT_INGEST`` cycles after the port.
+
+Sticky over-range status sets for every over-range bit of a valid aligned
+block and clears on ``CMD_OVR_CLEAR``. A set in the clearing cycle wins.
+
+4.2 mk_calsched
+---------------
+
+mk_calsched runs on the inject timeline. Its state for inject cycle ``c`` is
+the NCO phase ``P(c)``, the reserved-instant sequence and the lead delay line.
+
+NCO. ``P(0) = 0`` and ``P(c+1) = (P(c) + 16*F(c)) mod 2^32``, where ``F`` is
+``REF_FREQ``. The phase of lane ``l`` of inject block ``c`` is
+``P(c) + l*F(c)``. The DAC word of cycle ``c`` is
+``rnd(REF_AMP * cos_t(idx(P(c))), 17)``.
+
+Sequence. The sequence holds reserved instants as absolute sample indices
+``16*c + l``. The first is sample 0 of cycle 0, and each next instant is the
+previous one plus the Msigma in force. The Msigma in force for cycle ``c`` is
+the register value in cycle ``c``. When it differs from that of cycle ``c-1``,
+the pending instant is replaced by the first sample ``n >= 16*c`` with
+``n >= r_last + M_new``, where ``r_last`` is the last instant of the sequence
+before cycle ``c``. Writing the current value is no change.
+
+Suppression. An instant of cycle ``c`` is strobed and reserved only if the
+parameter control mode in cycle ``c`` is not off and no lead change is
+draining. Suppressed instants still advance the sequence.
+
+Strobes. ``cal_inject[l]`` is high in cycle ``c`` exactly when sample
+``16*c + l`` is a strobed instant.
+
+Delay line. Each cycle pushes an entry with the strobe mask and, for up to
+three strobed lanes in ascending order, the lane and its phase
+``P(c) + l*F(c) + TRIM_PHASE(c)``. The entry of cycle ``c`` reaches mk_ingest
+in cycle ``c + L``, where ``L`` is the lead in force, so it belongs to the
+block whose latest lane is at the port in cycle ``c + L``.
+
+Lead change. The lead in force is sampled from ``LEAD`` only while no change
+is draining. When it changes from ``L_old`` to ``L_new`` in cycle ``c``,
+strobes are suppressed for cycles ``c`` to ``c + L_old - 1``, entries keep
+reaching mk_ingest with ``L_old`` until cycle ``c + L_old - 1``, and in cycle
+``c + L_old`` every entry in the line is cleared and reading continues with
+``L_new``. The drain then ends. No injected sample escapes zeroing, and no
+entry is read twice.
+
+4.3 mk_ogcorr
+-------------
+
+For lane ``k`` of a valid block, with ``g`` and ``o`` of sub-ADC ``k`` from the
+bank named by ``TAG_BANK``::
+
+   x = sat18((c * g + o) >>> 13)
+
+Reserved lanes and invalid blocks give ``x = 0``. A clamp sets the lane's
+``TAG_CLIP`` bit. Latency ``LAT_OGCORR``. This output is ``y`` of every stage.
+
+4.4 mk_gsi_stage
+----------------
+
+Stage ``s`` (1 to 6) is active for a block when the block is valid and its
+``TAG_ITER >= s`` (7 counts as 6). An inactive valid block passes ``x`` and
+``y`` unchanged. An invalid block leaves as zero. Latency ``LAT_STAGE`` in
+every case.
+
+Let ``X[n]`` be the stage's input ``x`` with samples of invalid blocks set to
+zero, and ``RES[n]`` true when sample ``n`` belongs to a valid block and its
+``TAG_RES`` bit is set.
+
+Pass 1 runs for every reserved sample ``n``::
+
+   Rg[n] = sat18(rnd(sum_{d=-51..51, d!=0} LPF_Q[d] * X[n-d], 20))
+
+In GSI form ``R[n] = Rg[n]``. In aGSI form (``TAG_FORM`` of the block of
+``n``)::
+
+   A[n] = sum over reserved j in [n-51, n-1] of LPF_W[n-j] * (Rg[j] - X[j])
+   R[n] = sat18(rnd(Rg[n] * 2^20 + A[n], 20))
+
+Only reserved samples before ``n`` are prefiltered, because those windows end
+before ``n + 51`` and add no lookahead. ``R`` of a sample in a neighbouring
+block follows that block's own form.
+
+Pass 2 runs for every observed sample ``n`` of sub-ADC ``k``, with ``C_l`` the
+timing or bandwidth subfilter chosen by ``TAG_MODEL`` and ``hinv``, ``hp_l``
+from the bank named by ``TAG_BANK``::
+
+   Xr[m] = R[m] if RES[m] else X[m]
+   V_l   = sat20(rnd(sum_{d=-16..16, d!=0} C_l[d] * Xr[n-d], 20))   l = 1, 2, 3
+   T     = hinv * y[n] * 2^4 - hp1 * V_1 - hp2 * V_2 - hp3 * V_3
+   x'[n] = sat18(rnd(T, 22))
+
+The output is ``R[n]`` at reserved samples and ``x'[n]`` elsewhere. Only the
+final clamp of ``R`` or ``x'`` sets ``TAG_CLIP``. ``TAG_WINV`` is set when the
+stage is active and any of blocks ``b-8`` to ``b+5`` at its input is invalid,
+because the aGSI term reaches back 118 samples.
+
+The stage must see block ``b+5`` before it finishes block ``b``, which leaves
+about eleven clocks of arithmetic inside ``LAT_STAGE``.
+
+4.5 mk_bweq
+-----------
+
+In the bandwidth model (``TAG_MODEL`` = 1)::
+
+   out[n] = sat16(rnd(sum_{d=-16..16} BWEQ_E[d] * X[n-d], 21))
+
+and ``TAG_WINV`` is set when block ``b-1`` or ``b+1`` is invalid. In the timing
+model ``out[n] = sat16(rnd(x[n], 1))``. A clamp sets ``TAG_CLIP``. Latency
+``LAT_BWEQ``.
+
+4.6 mk_axis_out
+---------------
+
+Each valid block becomes one beat. ``TDATA`` lane ``k`` is bits
+``16k+15:16k``. ``TUSER`` holds ``TAG_RES`` (reconstructed), ``TAG_CLIP``, the
+overflow flag, ``TAG_WINV`` and ``TAG_EVT`` at the ``TUSER_*`` positions. The
+FIFO behaviour is specified in the interface specification, section 5.
+
+5. Calibration Path
+===================
+
+The exact estimator, guard and bank arithmetic, with the cycle at which each
+reserved sample reads and writes parameters, is given in the Estimator and
+Bank Arithmetic specification (``doc/estimator.rst``). The equations are
+those of the architecture.
+
+* ``e = sigma - sigma_hat`` with ``sigma = c*2^-11`` the reserved code.
+* ``u_l = A*(Re{G_l}*cos(theta) - Im{G_l}*sin(theta))``, ``G_l`` the response
+  of subfilter ``l`` at the reference frequency (``EST_B_Cl`` in the bandwidth
+  model), ``theta`` the slot phase, ``A`` = ``TRIM_AMP``.
+* ``P = sum u_l phi^l``, ``dP = sum l*u_l*phi^(l-1)``,
+  ``sigma_hat = alpha + (1+beta)*P``, ``grad = [1, P, (1+beta)*dP]``.
+* NLMS ``gamma += mu*e*grad/(zeta + |grad|^2)``, LMS ``gamma += mu*e*grad``,
+  each parameter then clamped to its limit.
+* At a commit, with ``bm`` the mean beta (zero when removal is off) and ``pm``
+  the mean phi in the timing model (zero otherwise or when removal is off):
+  ``g_k = (1+bm)/(1+beta_k)``, ``o_k = rnd(-alpha_k*g_k, 11) + 2^12`` (LSB
+  ``2^-29``), ``phi'_k = phi_k - pm``, ``hinv_k = 1/h(0, phi'_k)`` with
+  ``h(0, phi) = 1 + sum_l C_l[0]*phi^l``, ``hp_l = hinv_k*phi'_k^l``.
+
+6. Unit Ports
+=============
+
+Each unit's ports are listed with the direction seen from the unit. Lane
+vectors place lane ``k`` at bits ``k*W +: W``, and slot vectors place slot
+``s`` at ``s*W +: W``.
+
+6.1 Signal-path units
+---------------------
+
+The signal-path units connect as follows.
+
+.. list-table:: mk_ingest
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_adc_data``, ``s_adc_ovr``, ``s_adc_valid``
+     - in
+     - 192, 16, 1
+     - top-level ADC ports
+   * - ``cfg_lane_delay``
+     - in
+     - 32
+     - ``LANE_DELAY``
+   * - ``cfg_iter``, ``cfg_form``
+     - in
+     - 3, 1
+     - from mk_regs
+   * - ``bank_active``, ``bank_model``
+     - in
+     - 1, 1
+     - from mk_pbank
+   * - ``sched_res_mask``
+     - in
+     - 16
+     - reserved lanes of the block at the port this cycle
+   * - ``sched_slot_valid``, ``sched_slot_lane``, ``sched_slot_phase``
+     - in
+     - 3, 12, 96
+     - its slots
+   * - ``ovr_clear``
+     - in
+     - 1
+     - ``CMD_OVR_CLEAR`` pulse
+   * - ``m_code_data``, ``m_code_tag``
+     - out
+     - 192, 44
+     - zeroed codes and tag, to mk_ogcorr
+   * - ``res_slot_valid``, ``res_slot_lane``, ``res_slot_code``,
+       ``res_slot_phase``, ``res_slot_ovr``, ``res_slot_ovr_prev``
+     - out
+     - 3, 12, 36, 96, 3, 3
+     - reserved-sample export
+   * - ``res_blk_valid``, ``res_ovr_vec``
+     - out
+     - 1, 16
+     - block valid and over-range history
+   * - ``ovr_sticky``
+     - out
+     - 16
+     - ``OVR_STATUS``
+
+.. list-table:: mk_calsched
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``cfg_msigma``, ``cfg_lead``, ``cfg_mode``
+     - in
+     - 6, 6, 2
+     - from mk_regs
+   * - ``cfg_ref_freq``, ``cfg_ref_amp``, ``cfg_trim_phase``
+     - in
+     - 32, 12, 32
+     - from mk_regs
+   * - ``cal_inject``, ``cal_dac_word``
+     - out
+     - 16, 12
+     - top-level ports
+   * - ``sched_res_mask``, ``sched_slot_*``
+     - out
+     - 16, 3/12/96
+     - to mk_ingest
+   * - ``lead_draining``
+     - out
+     - 1
+     - status
+
+.. list-table:: mk_ogcorr, mk_gsi_stage, mk_bweq and mk_axis_out
+   :header-rows: 1
+
+   * - Unit
+     - Inputs
+     - Outputs
+   * - mk_ogcorr
+     - ``s_code_data`` 192, ``s_code_tag`` 44, ``bank_a_g``, ``bank_b_g``
+       (16x20), ``bank_a_o``, ``bank_b_o`` (16x30)
+     - ``m_x_data`` 288, ``m_x_tag`` 44
+   * - mk_gsi_stage ``#(STAGE)``
+     - ``s_x_data`` 288, ``s_y_data`` 288, ``s_x_tag`` 44, ``bank_a_hinv``,
+       ``bank_b_hinv`` (16x20), ``bank_a_hp1``, ``bank_b_hp1`` (16x20),
+       ``bank_a_hp2``, ``bank_b_hp2`` (16x17), ``bank_a_hp3``,
+       ``bank_b_hp3`` (16x14)
+     - ``m_x_data``, ``m_y_data`` 288, ``m_x_tag`` 44
+   * - mk_bweq
+     - ``s_x_data`` 288, ``s_x_tag`` 44
+     - ``m_out_data`` 256, ``m_out_tag`` 44
+   * - mk_axis_out
+     - ``s_out_data`` 256, ``s_out_tag`` 44, ``cmd_discard``, AXI ``m_axis_tready``
+     - ``m_axis_tvalid``, ``m_axis_tdata`` 256, ``m_axis_tuser`` 40,
+       ``fifo_level`` 7, ``overflow_inc`` 7 (beats discarded this cycle)
+
+mk_top merges the guard event flags of a block into its tag at the output of
+stage 1. The guard presents them on ``guard_evt`` exactly ``GUARD_EVT_LAT``
+cycles after the block left mk_ingest.
+
+6.2 Calibration units
+---------------------
+
+mk_farrow_est, mk_nlms and mk_guard form the estimator, whose internal
+connections are given in the Estimator and Bank Arithmetic specification.
+mk_pbank holds the banks. Their connections to the rest of the block are fixed
+here. Configuration inputs carry the register fields of the interface
+specification under the name ``cfg_<field>`` (for example ``cfg_mu`` is
+``MU[17:0]``, ``cfg_mode`` is ``CTRL[1:0]``, ``cfg_model`` is ``CTRL[2]``).
+
+.. list-table:: Estimator boundary (mk_farrow_est, mk_nlms, mk_guard)
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``res_*`` of mk_ingest
+     - in
+     - see above
+     - reserved samples, ``LAT_INGEST`` after the port
+   * - ``cfg_mode``, ``cfg_model``, ``cfg_est_lms``
+     - in
+     - 2, 1, 1
+     - ``CTRL`` fields
+   * - ``cfg_mu``, ``cfg_zeta``, ``cfg_ref_freq``, ``cfg_trim_amp``
+     - in
+     - 18, 24, 32, 18
+     - ``MU``, ``ZETA``, ``REF_FREQ``, ``TRIM_AMP``
+   * - ``cfg_guard_ctrl``, ``cfg_outlier_mult`` .. ``cfg_reject_restart``
+     - in
+     - 32 each
+     - guard registers
+   * - ``oob_data``, ``oob_tag``
+     - in
+     - 288, 44
+     - stage 6 output for the out-of-band monitor
+   * - ``est_load``, ``est_load_alpha``, ``est_load_beta``, ``est_load_phi``
+     - in
+     - 1, 16x24 each
+     - manual load from mk_pbank; in-flight updates are cancelled
+   * - ``est_alpha``, ``est_beta``, ``est_phi``
+     - out
+     - 16x24 each
+     - live estimator state, read by mk_pbank and mk_regs
+   * - ``guard_evt``
+     - out
+     - 4
+     - event flags, ``GUARD_EVT_LAT`` after mk_ingest
+   * - ``inc_rej_ovr``, ``inc_rej_invalid``, ``inc_rej_outlier``,
+       ``inc_busy_skip``, ``inc_clamp``, ``inc_update``
+     - out
+     - 2 each
+     - counter increments this cycle (0 to 3)
+   * - ``inc_freeze``, ``inc_oob``
+     - out
+     - 1 each
+     - counter increments
+   * - ``est_busy``, ``guard_acquire``
+     - out
+     - 1 each
+     - ``STATUS`` bits 2 and 3
+
+.. list-table:: mk_pbank boundary
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``cfg_mode``, ``cfg_model``, ``cfg_cm_remove``
+     - in
+     - 2, 1, 1
+     - ``CTRL`` fields
+   * - ``cfg_commit_interval``
+     - in
+     - 20
+     - ``COMMIT_INTERVAL``
+   * - ``cfg_stage_alpha``, ``cfg_stage_beta``, ``cfg_stage_phi``
+     - in
+     - 16x24 each
+     - staging registers
+   * - ``cmd_commit``
+     - in
+     - 1
+     - ``CMD.COMMIT`` pulse
+   * - ``est_alpha``, ``est_beta``, ``est_phi``
+     - in
+     - 16x24 each
+     - live estimator state
+   * - ``est_load*``
+     - out
+     - see above
+     - manual load
+   * - ``bank_active``, ``bank_model``
+     - out
+     - 1, 1
+     - to mk_ingest and ``STATUS``
+   * - ``bank_a_*``, ``bank_b_*``
+     - out
+     - see mk_ogcorr and mk_gsi_stage
+     - both committed banks
+   * - ``bank_a_alpha``, ``bank_a_beta``, ``bank_a_phi`` and the same for B
+     - out
+     - 16x24 each
+     - raw snapshots for readback and rollback
+   * - ``commit_pending``, ``inc_commit``
+     - out
+     - 1, 1
+     - ``STATUS`` bit 1 and the flip event
+
+mk_regs reads the live state, the snapshots and the derived terms directly
+from these vectors for the readback regions.
+
+7. Latency
+==========
+
+The latency budget of each unit is fixed, so the total never depends on the
+mode. The table gives the budgets in clocks.
+
+.. list-table:: Latency budget
+   :header-rows: 1
+
+   * - Unit
+     - Clocks
+   * - mk_ingest
+     - 2
+   * - mk_ogcorr
+     - 2
+   * - mk_gsi_stage, each of 6
+     - 16
+   * - mk_bweq
+     - 6
+   * - mk_axis_out
+     - 1
+   * - Total (``LATENCY`` register)
+     - 107
+
+8. Coefficient Tables
+=====================
+
+``scripts/design_coeffs.py`` designs the fixed filters and writes
+``rtl/mk_coeffs.vh`` and ``rtl/mk_cos_table.vh``. Each tap is a signed 24-bit
+word with 20 fraction bits, and tap ``d`` of a table of half-length ``H`` sits
+at bits ``(d+H)*24 +: 24`` of a flat vector. The tables are ``VDF_T_C1..3``
+and ``VDF_B_C1..3`` (33 taps), ``LPF_Q`` and ``LPF_W`` (103 taps, ``LPF_Q[0]
+= 0``), ``BWEQ_E`` (33 taps) and ``EST_B_C0..3`` (65 taps). The design and its
+error bounds are described in the Coefficient Design specification.

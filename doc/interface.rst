@@ -1,0 +1,606 @@
+========================================
+Merak-TIADC Interface Specification
+========================================
+
+1. Overview
+===========
+
+Merak-TIADC calibrates a sixteen-way, 12-bit time-interleaved ADC while it
+runs. Every clock it takes one block of sixteen samples, one from each
+sub-ADC, and after a fixed latency it presents the corrected block as one
+AXI4-Stream beat. At reserved instants ``n = r*Msigma`` the calibration path
+switches a known tone into the sub-ADC, the sample is zeroed in the signal
+path, and the estimator uses it to track the offset, gain and spectral
+parameter of that sub-ADC. The compensator rebuilds the reserved samples from
+the band limit and corrects every other sample with up to six block-parallel
+Gauss-Seidel iterations.
+
+The block has one clock domain. All ports are synchronous to the rising edge
+of ``clk`` (533.33 MHz, 1875 ps). ``rst_n`` is a synchronous active-low reset.
+The APB port uses ``rst_n`` as PRESETn, so any clock-domain bridge is placed
+outside the block.
+
+The unit structure, number formats and exact arithmetic are given in the
+Datapath and Unit Contract (``doc/datapath.rst``), and the estimator in the
+Estimator and Bank Arithmetic specification (``doc/estimator.rst``).
+
+2. Ports
+========
+
+The top-level module is ``mk_top``. Lane ``k`` of a lane vector occupies bits
+``k*W +: W``.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_adc_data``
+     - in
+     - 192
+     - sixteen 12-bit two's complement codes, sub-ADC ``k`` on lane ``k``
+   * - ``s_adc_ovr``
+     - in
+     - 16
+     - over-range bit of each lane
+   * - ``s_adc_valid``
+     - in
+     - 1
+     - block valid
+   * - ``cal_inject``
+     - out
+     - 16
+     - inject strobe of each sub-ADC, ``LEAD`` clocks ahead of its sample
+   * - ``cal_dac_word``
+     - out
+     - 12
+     - calibration DAC word, two's complement
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - AXI4-Stream valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - AXI4-Stream ready
+   * - ``m_axis_tdata``
+     - out
+     - 256
+     - sixteen signed 16-bit samples (Q1.15), lane ``k`` at ``16k+15:16k``
+   * - ``m_axis_tuser``
+     - out
+     - 40
+     - per-beat flags (section 5.2)
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - byte strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - low only during reset
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - error response (section 6.1)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+3. Timing
+=========
+
+3.1 Latency
+-----------
+
+The block whose lane with delay 0 is sampled at ``s_adc_*`` in cycle ``t``
+is offered on ``m_axis_*`` in cycle ``t + 107`` when the output FIFO is empty.
+The latency is the same for every mode, model, form and iteration count, and
+``LATENCY`` reads 107.
+
+3.2 Inject timeline
+-------------------
+
+The calibration sequencer runs ``LEAD`` clocks ahead of the ADC input.
+``cal_inject[k]`` high in cycle ``c`` marks the sample of sub-ADC ``k`` in the
+block whose latest lane reaches ``s_adc_data`` in cycle ``c + LEAD``. That
+sample is zeroed in the signal path and used by the estimator. ``LEAD`` covers
+the switch settling and the ADC pipeline delay, and ``LANE_DELAY`` aligns
+lanes that reach the port early.
+
+The NCO phase advances by ``16*REF_FREQ`` every clock from 0 in the first
+cycle after reset. ``cal_dac_word`` in cycle ``c`` is the tone at the first
+sample of inject block ``c`` (``rnd(REF_AMP*cos_t(idx(P(c))), 17)``), and the
+analog path outside the block must reproduce the continuous tone
+``REF_AMP/2048 * cos(2*pi*(P(c)/2^32 + l*REF_FREQ/2^32))`` at lane ``l`` of
+that block, in the Nyquist zone of ``REF_FREQ``. A delay and gain of that path
+common to all sub-ADCs are matched by ``TRIM_PHASE`` and ``TRIM_AMP``.
+
+3.3 Reserved instants
+---------------------
+
+The instants form one sequence of absolute sample indices, starting at sample
+0 of cycle 0 and advancing by the Msigma in force. A new Msigma takes effect
+at the next block on the inject timeline. The next instant after a change is
+the first sample of that block or later that lies at least the new Msigma
+after the last instant, so two instants are never closer than 7 samples. An
+instant falls away, without moving the sequence, while calibration is off or
+while a lead change drains. A lead change suppresses injection for the old
+lead's number of clocks, then clears the delay line and continues with the new
+lead. A ``LEAD`` write during a drain takes effect when the drain ends.
+
+4. Modes
+========
+
+The run-time modes are set in ``CTRL``, ``MSIGMA``, ``MU`` and ``ZETA``. A
+mode written in cycle ``t`` applies from the block at the port in cycle
+``t+1`` on, and never splits a block.
+
+.. list-table:: Modes
+   :header-rows: 1
+
+   * - Mode
+     - Values
+     - Takes effect
+   * - Msigma
+     - odd, 7 to 63
+     - next block on the inject timeline
+   * - Mismatch model
+     - timing bank, bandwidth bank with equalizer
+     - with the bank committed for it (section 4.2)
+   * - Iterations
+     - 0 to 6, GSI or aGSI
+     - next block at the port
+   * - Estimator
+     - NLMS or LMS, ``MU``, ``ZETA``
+     - next update
+   * - Parameter control
+     - auto, freeze, manual, off
+     - next block
+
+4.1 Parameter control
+---------------------
+
+The four modes of ``CTRL.MODE`` are listed below.
+
+.. list-table:: Parameter control modes
+   :header-rows: 1
+
+   * - Mode
+     - Injection
+     - Estimator updates
+     - Commits
+   * - auto (0)
+     - on
+     - on
+     - timer and ``CMD.COMMIT``, from the estimator state
+   * - freeze (1)
+     - on
+     - off
+     - ``CMD.COMMIT``, from the estimator state
+   * - manual (2)
+     - on
+     - off
+     - ``CMD.COMMIT``, from the staging registers, which also load the
+       estimator state
+   * - off (3)
+     - off
+     - off
+     - ``CMD.COMMIT``, from the staging registers
+
+4.2 Bank commits
+----------------
+
+Two banks (A and B) hold the parameters in use. A commit snapshots its source,
+removes the mean gain (and, in the timing model, the mean phi) when
+``CTRL.CM_REMOVE`` is set, computes the derived terms for the model in
+``CTRL.MODEL``, writes the inactive bank and flips the active bank at a block
+boundary. Blocks already in the pipeline keep the bank named in their tag.
+The bank that was active is not written again until 128 clocks after the flip,
+so a commit requested earlier waits and ``STATUS.COMMIT_PENDING`` reads 1.
+Requests from the timer, ``CMD.COMMIT`` and a model change merge into one
+pending commit, whose source follows the mode in force when it starts. A
+change of ``CTRL.MODEL`` always requests a commit, and the signal path
+switches model with the flip, so every block uses ``hinv`` computed for its
+own model. The commit timer counts ``COMMIT_INTERVAL`` clocks (at least 128)
+in auto mode only.
+
+5. Output Stream
+================
+
+5.1 Beats and backpressure
+--------------------------
+
+Every valid input block produces exactly one beat, in order, unless it is
+discarded as below. Once ``m_axis_tvalid`` is high, it stays high and
+``m_axis_tdata`` and ``m_axis_tuser`` stay stable until the beat is accepted.
+
+The ADC cannot be stalled. A 64-beat FIFO absorbs ``m_axis_tready`` low. The
+fill level, counting the offered beat, reads in ``FIFO_LEVEL``. Input and
+output move at most one beat a clock, so a backlog does not drain by itself,
+and the latency of section 3.1 holds only while the FIFO is empty.
+
+A valid block that arrives when 64 beats are held and none is accepted in that
+cycle is an overflow. The arriving beat is dropped and every held beat except
+the one being offered is discarded, which returns the stream to the fixed
+latency. ``CMD.DISCARD`` discards the held beats in the same way. The offered
+beat is never withdrawn. Every dropped or discarded beat is counted in
+``CNT_OVERFLOW``, and the first beat written after a discard carries the
+overflow flag. An overflow never touches calibration state.
+
+5.2 TUSER
+---------
+
+The per-beat flags are listed below.
+
+.. list-table:: TUSER fields
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 15:0
+     - reconstructed
+     - lane was a reserved instant and was rebuilt
+   * - 31:16
+     - clipped
+     - over-range at the ADC or saturation on the lane's path
+   * - 32
+     - overflow
+     - beats were discarded before this one
+   * - 33
+     - window invalid
+     - a filter window of this beat reached an invalid block
+   * - 34
+     - reject
+     - a reserved sample of this block was rejected by the guard
+   * - 35
+     - out of band
+     - out-of-band monitor above ``OOB_THRESH``
+   * - 36
+     - rollback
+     - watchdog rollback in progress
+   * - 37
+     - acquisition
+     - guard in acquisition state
+   * - 39:38
+     - reserved
+     - read as zero
+
+6. Registers
+============
+
+6.1 Access
+----------
+
+Every APB transfer completes in its access phase with no wait state.
+``PSLVERR`` is returned for an unmapped address, for a write to a read-only
+register and for an ``MSIGMA`` write of a value that is not odd or lies outside
+7 to 63. Such a write changes nothing, and an unmapped read returns zero.
+Byte strobes apply to read-write registers. A written value holds from the
+cycle after the access phase, and a ``CMD`` bit acts as a one-cycle pulse in
+that cycle.
+
+6.2 Register map
+----------------
+
+All registers are 32 bits wide. Reset values are in hexadecimal.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 4D4B5401
+     - block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 00000168
+     - 1:0 MODE, 2 MODEL, 3 FORM (1 aGSI), 6:4 ITER, 7 EST_LMS, 8 CM_REMOVE
+   * - 0x008
+     - ``MSIGMA``
+     - RW
+     - 00000007
+     - 5:0 Msigma
+   * - 0x00C
+     - ``LEAD``
+     - RW
+     - 00000000
+     - 5:0 lead in clocks
+   * - 0x010
+     - ``LANE_DELAY``
+     - RW
+     - 00000000
+     - 2k+1:2k delay of lane k in clocks
+   * - 0x014
+     - ``MU``
+     - RW
+     - 00010000
+     - 17:0 step size, unsigned Q2.16
+   * - 0x018
+     - ``ZETA``
+     - RW
+     - 00000432
+     - 23:0 regularization, LSB 2^-30
+   * - 0x01C
+     - ``REF_FREQ``
+     - RW
+     - 09800000
+     - reference phase step per sample, fraction of a turn
+   * - 0x020
+     - ``REF_AMP``
+     - RW
+     - 00000400
+     - 11:0 DAC amplitude in codes
+   * - 0x024
+     - ``TRIM_PHASE``
+     - RW
+     - 00000000
+     - phase added to the estimator's reference, fraction of a turn
+   * - 0x028
+     - ``TRIM_AMP``
+     - RW
+     - 00008000
+     - 17:0 estimator reference amplitude, unsigned Q2.16 of full scale
+   * - 0x02C
+     - ``COMMIT_INTERVAL``
+     - RW
+     - 00000400
+     - 19:0 auto commit period in clocks, at least 128
+   * - 0x030
+     - ``CMD``
+     - WO
+     - 00000000
+     - write 1: 0 COMMIT, 1 DISCARD, 2 CNT_CLEAR, 3 OVR_CLEAR
+   * - 0x034
+     - ``STATUS``
+     - RO
+     - 00000000
+     - 0 active bank, 1 commit pending, 2 estimator busy, 3 acquisition,
+       4 lead draining, 5 model of the active bank
+   * - 0x038
+     - ``FIFO_LEVEL``
+     - RO
+     - 00000000
+     - 6:0 beats held
+   * - 0x03C
+     - ``LATENCY``
+     - RO
+     - 0000006B
+     - fixed latency in clocks
+   * - 0x040
+     - ``IRQ_STATUS``
+     - W1C
+     - 00000000
+     - 0 overflow, 1 reject, 2 clamp, 3 commit done, 4 out of band,
+       5 rollback, 6 busy skip
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - 00000000
+     - same bits
+   * - 0x048
+     - ``OVR_STATUS``
+     - RO
+     - 00000000
+     - 15:0 sticky over-range per lane, cleared by ``CMD.OVR_CLEAR``
+   * - 0x04C
+     - ``GUARD_CTRL``
+     - RW
+     - 00000002
+     - 3:0 over-range hold in blocks
+   * - 0x050
+     - ``OUTLIER_MULT``
+     - RW
+     - 00000000
+     - outlier threshold multiplier
+   * - 0x054
+     - ``OUTLIER_FLOOR``
+     - RW
+     - 00000000
+     - outlier absolute floor
+   * - 0x058
+     - ``OUTLIER_CEIL``
+     - RW
+     - 00000000
+     - acquisition ceiling
+   * - 0x05C
+     - ``ACQ_EXIT``
+     - RW
+     - 00000000
+     - residual that ends acquisition
+   * - 0x060
+     - ``OOB_THRESH``
+     - RW
+     - 00000000
+     - out-of-band power threshold
+   * - 0x064
+     - ``WDOG_MULT``
+     - RW
+     - 00000000
+     - watchdog divergence multiple
+   * - 0x068
+     - ``WDOG_WINDOW``
+     - RW
+     - 00000000
+     - watchdog window
+   * - 0x06C
+     - ``REJECT_RESTART``
+     - RW
+     - 00000000
+     - consecutive residual rejections that restart acquisition
+   * - 0x080
+     - ``CNT_REJ_OVR``
+     - RO
+     - 00000000
+     - reserved samples rejected for over-range
+   * - 0x084
+     - ``CNT_REJ_INVALID``
+     - RO
+     - 00000000
+     - reserved samples of invalid blocks
+   * - 0x088
+     - ``CNT_REJ_OUTLIER``
+     - RO
+     - 00000000
+     - reserved samples rejected as outliers
+   * - 0x08C
+     - ``CNT_BUSY_SKIP``
+     - RO
+     - 00000000
+     - reserved samples skipped, sub-ADC busy
+   * - 0x090
+     - ``CNT_CLAMP``
+     - RO
+     - 00000000
+     - parameter updates clamped
+   * - 0x094
+     - ``CNT_FREEZE``
+     - RO
+     - 00000000
+     - watchdog rollbacks
+   * - 0x098
+     - ``CNT_OVERFLOW``
+     - RO
+     - 00000000
+     - beats dropped or discarded
+   * - 0x09C
+     - ``CNT_OOB``
+     - RO
+     - 00000000
+     - out-of-band events
+   * - 0x0A0
+     - ``CNT_UPDATE``
+     - RO
+     - 00000000
+     - estimator updates written
+   * - 0x0A4
+     - ``CNT_COMMIT``
+     - RO
+     - 00000000
+     - bank flips
+   * - 0x100 + 16k
+     - ``STAGE[k]``
+     - RW
+     - 00000000
+     - +0 alpha, +4 beta, +8 phi of sub-ADC k, 24-bit Q2.22
+   * - 0x200 + 16k
+     - ``LIVE[k]``
+     - RO
+     - 00000000
+     - +0 alpha, +4 beta, +8 phi of the estimator state
+   * - 0x300 + 16k
+     - ``BANK_A[k]``
+     - RO
+     - 00000000
+     - +0 alpha, +4 beta, +8 phi as snapshot, +C g
+   * - 0x400 + 16k
+     - ``BANK_B[k]``
+     - RO
+     - 00000000
+     - same for bank B
+   * - 0x500 + 16k
+     - ``DERIVED[k]``
+     - RO
+     - 00000000
+     - active bank: +0 o, +4 hinv, +8 hp1, +C hp2 (16:0) and hp3 (30:17)
+
+Signed fields read sign-extended to 32 bits. The guard thresholds are stored
+and read back, and their function is listed in the known issues until it is
+built.
+
+6.3 Simultaneous requests
+-------------------------
+
+Where two requests meet on one register or resource in the same cycle, the
+outcome is fixed as follows.
+
+.. list-table:: Simultaneous requests
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - counter read while it increments
+     - the read returns the value before the increment
+   * - counter cleared while it increments
+     - the counter holds that cycle's increment, so no event is lost
+   * - counter at its maximum
+     - it saturates at 0xFFFFFFFF
+   * - ``IRQ_STATUS`` bit set and written 1 in one cycle
+     - the bit stays set
+   * - ``OVR_STATUS`` bit set during ``CMD.OVR_CLEAR``
+     - the bit stays set
+   * - commit requested while the old bank drains
+     - it waits, ``COMMIT_PENDING`` reads 1, and it starts when the 128 clocks
+       have passed
+   * - several commit requests before a commit starts
+     - they merge into one commit
+   * - manual load racing an auto commit
+     - the timer runs in auto mode only, so the commit source is the one of
+       the mode in force when the commit starts
+   * - rollback racing a commit
+     - the rollback is applied first, and the pending commit starts after it
+       from the rolled-back state
+   * - ``CTRL.MODEL`` written while a commit is pending
+     - the commit uses the model in force when it starts, and a model that
+       differs from the active bank's requests another commit
+   * - ``MSIGMA`` or ``LEAD`` written twice before the block boundary
+     - the last value written applies
+   * - APB access in the first cycle after reset
+     - completes normally with reset values
+
+7. Reset
+========
+
+``rst_n`` resets all control state: tags and valid bits, the FIFO pointers,
+the sequencer, the NCO, the estimator state (to zero), both banks (to zero
+parameters, so ``g`` and ``hinv`` are 1.0), the registers and the counters.
+Data registers are not reset. While ``rst_n`` is low no port accepts a
+transfer: ``s_apb_pready``, ``m_axis_tvalid``, ``cal_inject`` and ``irq`` are
+low, and the ADC input is ignored. Blocks ingested before reset never produce
+beats, and the first beats after reset carry the window-invalid flag until
+their windows hold only blocks ingested after reset.
+
+8. Interrupt
+============
+
+``irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both
+set. Each ``IRQ_STATUS`` bit sets on its event and clears when written 1.

@@ -236,12 +236,21 @@ Pass 1 runs for every reserved sample ``n``::
 In GSI form ``R[n] = Rg[n]``. In aGSI form (``TAG_FORM`` of the block of
 ``n``)::
 
-   A[n] = sum over reserved j in [n-51, n-1] of LPF_W[n-j] * (Rg[j] - X[j])
+   A[n] = sum over reserved j in [n-51, n-1] of LPF_Q[n-j] * (Rg[j] - X[j])
    R[n] = sat18(rnd(Rg[n] * 2^20 + A[n], 20))
 
-Only reserved samples before ``n`` are prefiltered, because those windows end
-before ``n + 51`` and add no lookahead. ``R`` of a sample in a neighbouring
-block follows that block's own form.
+The aGSI term takes the Pass 1 value of every earlier reserved sample of the
+window into the row, as a Gauss-Seidel sweep over the reserved rows would. Only
+earlier samples are taken, because their windows end before ``n + 51`` and add
+no lookahead. ``R`` of a sample in a neighbouring block follows that block's
+own form.
+
+This differs from the architecture, which applies the low-pass prefilter of
+the paper's eq. 39 and 40 through ``LPF_W``. That correction moves each earlier
+reserved sample by only ``1 - w[0]`` of its Pass 1 step. The convergence study
+(Convergence Study, section 9) shows it 2.6 dB short of the sequential aGSI at
+Msigma 9 with 12-bit samples, against 0.4 dB for the form above, which needs
+the same hardware. ``LPF_W`` stays in the table for the study.
 
 Pass 2 runs for every observed sample ``n`` of sub-ADC ``k``, with ``C_l`` the
 timing or bandwidth subfilter chosen by ``TAG_MODEL`` and ``hinv``, ``hp_l``

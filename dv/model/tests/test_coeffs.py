@@ -1,0 +1,110 @@
+# =============================================================================
+# test_coeffs.py : committed coefficient tables
+# =============================================================================
+import functools
+import math
+import os
+import sys
+
+import numpy as np
+import pytest
+
+MODEL = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+ROOT = os.path.dirname(os.path.dirname(MODEL))
+sys.path.insert(0, MODEL)
+sys.path.insert(0, os.path.join(ROOT, "scripts"))
+
+import coeff_table  # noqa: E402
+import design_coeffs as dc  # noqa: E402
+
+LENGTHS = {"VDF_T_C1": 33, "VDF_T_C2": 33, "VDF_T_C3": 33,
+           "VDF_B_C1": 33, "VDF_B_C2": 33, "VDF_B_C3": 33,
+           "LPF_Q": 103, "LPF_W": 103, "BWEQ_E": 33,
+           "EST_B_C0": 65, "EST_B_C1": 65, "EST_B_C2": 65, "EST_B_C3": 65}
+
+
+@pytest.fixture(scope="module")
+def tables():
+    return dc.parse_vh(dc.VH_PATH)
+
+
+@functools.lru_cache(maxsize=None)
+def min_signed_digits(n):
+    """Fewest signed power-of-two digits summing to n, by recursion on the LSB."""
+    n = abs(n)
+    if n <= 1:
+        return n
+    if n % 2 == 0:
+        return min_signed_digits(n // 2)
+    return 1 + min(min_signed_digits((n - 1) // 2), min_signed_digits((n + 1) // 2))
+
+
+def test_tables_parse(tables):
+    assert set(LENGTHS) <= set(tables)
+    for name, length in LENGTHS.items():
+        assert len(tables[name]) == length, name
+        assert all(-(1 << 23) <= v < (1 << 23) for v in tables[name]), name
+
+
+def test_header_lines():
+    for path in (dc.VH_PATH, dc.COS_PATH, dc.PY_PATH):
+        first = open(path).readline()
+        assert "generated" in first and "scripts/design_coeffs.py" in first, path
+
+
+def test_sopot_digits(tables):
+    for name in dc.SOPOT_TABLES:
+        worst = max(min_signed_digits(v) for v in tables[name])
+        assert worst <= 4, name
+        assert all(dc.csd_digits(v) == min_signed_digits(v) for v in tables[name]), name
+
+
+def test_response_bounds(tables):
+    failures, errors = dc.check_tables(tables, dc.parse_cos(dc.COS_PATH))
+    assert failures == [], failures
+    assert set(errors) == set(dc.BOUNDS)
+
+
+def test_check_catches_a_bad_tap(tables):
+    broken = {k: list(v) for k, v in tables.items()}
+    broken["LPF_Q"][dc.LPF_HALF + 1] += 1 << 12
+    failures, _ = dc.check_tables(broken, dc.parse_cos(dc.COS_PATH))
+    assert any(f.startswith("lpf_q") for f in failures)
+    broken = {k: list(v) for k, v in tables.items()}
+    broken["EST_B_C2"][dc.EST_HALF] += 1
+    failures, _ = dc.check_tables(broken, dc.parse_cos(dc.COS_PATH))
+    assert any("EST_B_C2" in f for f in failures)
+
+
+def test_structure(tables):
+    assert tables["LPF_Q"][dc.LPF_HALF] == 0
+    for name in ("LPF_Q", "LPF_W"):
+        assert tables[name] == tables[name][::-1], name
+    for order, sign in ((1, -1), (2, 1), (3, -1)):
+        taps = tables["VDF_T_C%d" % order]
+        assert taps == [sign * v for v in taps[::-1]], order
+
+
+def test_estimator_tables_exact(tables):
+    scale = 1 << 20
+    f0 = tables["EST_B_C0"][16:49]
+    assert all(v == 0 for v in tables["EST_B_C0"][:16] + tables["EST_B_C0"][49:])
+    for order in (1, 2, 3):
+        full = np.convolve(np.array(tables["VDF_B_C%d" % order], dtype=object),
+                           np.array(f0, dtype=object))
+        expected = [(int(v) + scale // 2) // scale for v in full]
+        assert tables["EST_B_C%d" % order] == expected, order
+
+
+def test_python_matches_verilog(tables):
+    for name in LENGTHS:
+        assert getattr(coeff_table, name) == tables[name], name
+    assert coeff_table.COEF_FRAC == 20 and coeff_table.COEF_W == 24
+
+
+def test_cos_table():
+    expected = [int(math.floor(131071 * math.cos(math.pi / 2 * i / 1024) + 0.5))
+                for i in range(1025)]
+    assert coeff_table.COS_QUARTER == expected
+    assert dc.parse_cos(dc.COS_PATH) == expected
+    assert expected[0] == 131071 and expected[1024] == 0 and expected[512] == 92681

@@ -1,0 +1,560 @@
+#!/usr/bin/env python3
+# =============================================================================
+# design_coeffs.py : fixed filter design and coefficient table generator
+# =============================================================================
+"""Design the fixed filters, quantize them and write the generated tables.
+
+Run without arguments to redesign and rewrite the tables. With --check the
+committed rtl/mk_coeffs.vh and rtl/mk_cos_table.vh are parsed and their
+responses are checked against BOUNDS; the exit status is non-zero on any
+violation.
+"""
+
+import argparse
+import os
+import re
+import sys
+
+import numpy as np
+from scipy.optimize import linprog
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+VH_PATH = os.path.join(ROOT, "rtl", "mk_coeffs.vh")
+COS_PATH = os.path.join(ROOT, "rtl", "mk_cos_table.vh")
+PY_PATH = os.path.join(ROOT, "dv", "model", "coeff_table.py")
+
+# -----------------------------------------------------------------------------
+# Formats and geometry
+# -----------------------------------------------------------------------------
+COEF_W = 24
+COEF_FRAC = 20
+MAX_DIGITS = 4
+VDF_HALF = 16
+LPF_HALF = 51
+EQ_HALF = 16
+EST_HALF = 32
+M_CHANNELS = 16
+EPS = 0.8
+STOP = 0.9
+PHI_MAX = 0.1
+COS_AMP = 131071
+
+# Low-pass stopband weight, chosen with the convergence study
+LPF_STOP_WEIGHT = 0.1
+
+# -----------------------------------------------------------------------------
+# Error bounds checked on the committed tables
+# -----------------------------------------------------------------------------
+# Bounds are absolute response errors over |w| <= 0.8pi, and |phi| <= 0.1 for
+# the VDFs. The timing bank holds 1e-4 (-80 dB, under half an LSB of a 12-bit
+# full-scale sine). Four signed digits limit LPF_Q to about 1e-3, which costs
+# under 0.5 dB of SNDR with 12-bit samples (doc/convergence.rst). The bandwidth
+# tables cannot reach 1e-4 with 33 taps because the model has an echo at 32
+# samples, so their bounds are what the design meets.
+BOUNDS = {
+    "vdf_t": 1.0e-4,     # |H_T(w,phi) - exp(-jw phi)|
+    "vdf_b": 1.2e-3,     # |H_B(w,phi) - F(w,phi)/F(w,0)|
+    "lpf_q": 1.0e-3,     # |Q(w) - 1|, rebuild error of a reserved sample
+    "lpf_w": 3.0e-4,     # |W(w) - 1|
+    "lpf_stop": 2.5e-3,  # |W(w)| for 0.9pi <= |w| <= pi
+    "bweq": 2.5e-3,      # |E(w) F(w,0) - 1|
+    "f0": 7.0e-3,        # |F0(w) - F(w,0)|
+}
+
+
+# -----------------------------------------------------------------------------
+# Models
+# -----------------------------------------------------------------------------
+def bandwidth_response(w, phi, channels=M_CHANNELS):
+    """F(e^jw, phi) of the first-order bandwidth model (paper eq. 45)."""
+    a = (1.0 + phi) * np.pi
+    return (1.0 / (1.0 + 1j * w / a)
+            * (1.0 - np.exp(-(a + 1j * w)))
+            / (1.0 - np.exp(-(a + 1j * channels * w))))
+
+
+def timing_response(w, phi):
+    return np.exp(-1j * w * phi)
+
+
+def response(taps, w):
+    """Frequency response of taps indexed d = -H..H."""
+    half = (len(taps) - 1) // 2
+    d = np.arange(-half, half + 1)
+    return np.exp(-1j * np.outer(w, d)) @ np.asarray(taps, dtype=float)
+
+
+def vdf_response(subfilters, w, phi):
+    """H(w, phi) = 1 + sum_l C_l(w) phi^l on the grid w x phi."""
+    h = np.ones((len(w), len(phi)), dtype=complex)
+    for order, taps in enumerate(subfilters, start=1):
+        h += np.outer(response(taps, w), phi ** order)
+    return h
+
+
+# -----------------------------------------------------------------------------
+# Sum of powers of two
+# -----------------------------------------------------------------------------
+def sopot_levels():
+    """Every COEF_W-bit integer with at most MAX_DIGITS signed digits."""
+    single = np.array([s * (1 << p) for p in range(COEF_W) for s in (1, -1)],
+                      dtype=np.int64)
+    pair = np.unique(np.concatenate([[0], single,
+                                     (single[:, None] + single[None, :]).ravel()]))
+    quad = np.unique((pair[:, None] + pair[None, :]).ravel())
+    lo, hi = -(1 << (COEF_W - 1)), (1 << (COEF_W - 1)) - 1
+    return quad[(quad >= lo) & (quad <= hi)]
+
+
+def csd_digits(value):
+    """Nonzero digit count of the canonical signed digit form."""
+    count = 0
+    v = int(value)
+    while v:
+        if v & 1:
+            v -= 2 - (v & 3)
+            count += 1
+        v >>= 1
+    return count
+
+
+# -----------------------------------------------------------------------------
+# Weighted linear fits
+# -----------------------------------------------------------------------------
+# A filter is the system matrix @ v ~= target over a weighted grid, with v the
+# free variables (taps or tap pairs). Rows are complex for the VDFs and
+# equalizer and real for the linear-phase low-pass.
+def solve(matrix, target, method, fixed=None):
+    """Least squares or minimax solution with some variables held fixed."""
+    fixed = fixed or {}
+    count = matrix.shape[1]
+    x = np.zeros(count)
+    for i, value in fixed.items():
+        x[i] = value
+    free = [i for i in range(count) if i not in fixed]
+    if not free:
+        return x
+    rhs = target - matrix @ x
+    a = matrix[:, free]
+    if method == "ls":
+        a_real = np.vstack([a.real, a.imag])
+        b_real = np.concatenate([rhs.real, rhs.imag])
+        x[free] = np.linalg.lstsq(a_real, b_real, rcond=None)[0]
+        return x
+    a, rhs = a.real, rhs.real
+    ones = np.ones((len(rhs), 1))
+    a_ub = np.vstack([np.hstack([a, -ones]), np.hstack([-a, -ones])])
+    b_ub = np.concatenate([rhs, -rhs])
+    cost = np.zeros(len(free) + 1)
+    cost[-1] = 1.0
+    bounds = [(None, None)] * len(free) + [(0, None)]
+    result = linprog(cost, A_ub=a_ub, b_ub=b_ub, bounds=bounds, method="highs")
+    if not result.success:
+        raise RuntimeError("minimax fit failed: " + result.message)
+    x[free] = result.x[:-1]
+    return x
+
+
+def quantize(levels, matrix, target, method):
+    """SOPOT levels (COEF_FRAC units) for every variable.
+
+    Variables are fixed one at a time, largest first, each to its nearest
+    level, and the rest are refitted. A coordinate search over neighbouring
+    levels then lowers the worst-case weighted error.
+    """
+    scale = float(1 << COEF_FRAC)
+    count = matrix.shape[1]
+    fixed = {}
+    while len(fixed) < count:
+        x = solve(matrix, target, method, fixed)
+        pick = max((i for i in range(count) if i not in fixed), key=lambda i: abs(x[i]))
+        i = np.clip(np.searchsorted(levels, x[pick] * scale), 1, len(levels) - 1)
+        near = min(levels[i - 1:i + 1], key=lambda v: abs(v - x[pick] * scale))
+        fixed[pick] = near / scale
+
+    x = np.array([fixed[i] for i in range(count)])
+    pos = np.searchsorted(levels, np.round(x * scale).astype(np.int64))
+    residual = matrix @ x - target
+    worst = np.max(np.abs(residual))
+    improved = True
+    while improved:
+        improved = False
+        for i in range(count):
+            for step in (-2, -1, 1, 2):
+                j = pos[i] + step
+                if j < 0 or j >= len(levels):
+                    continue
+                delta = levels[j] / scale - x[i]
+                trial = residual + matrix[:, i] * delta
+                error = np.max(np.abs(trial))
+                if error < worst * (1.0 - 1e-9):
+                    residual, worst = trial, error
+                    x[i] += delta
+                    pos[i] = j
+                    improved = True
+    return np.round(x * scale).astype(np.int64)
+
+
+def fit(levels, matrix, target, method, quantized):
+    if quantized:
+        return quantize(levels, matrix, target, method).astype(float) / (1 << COEF_FRAC)
+    return solve(matrix, target, method)
+
+
+# -----------------------------------------------------------------------------
+# Variable digital filters
+# -----------------------------------------------------------------------------
+def vdf_tie(symmetric):
+    """Map from free variables to the 3 x 33 taps.
+
+    With symmetric set, odd orders are antisymmetric and even orders
+    symmetric, which the timing model holds exactly.
+    """
+    taps = 2 * VDF_HALF + 1
+    columns = []
+    for order in (1, 2, 3):
+        base = (order - 1) * taps
+        if not symmetric:
+            for i in range(taps):
+                col = np.zeros(3 * taps)
+                col[base + i] = 1.0
+                columns.append(col)
+            continue
+        sign = -1.0 if order % 2 else 1.0
+        first = 1 if order % 2 else 0
+        for d in range(first, VDF_HALF + 1):
+            col = np.zeros(3 * taps)
+            col[base + VDF_HALF + d] = 1.0
+            if d:
+                col[base + VDF_HALF - d] = sign
+            columns.append(col)
+    return np.array(columns).T
+
+
+def band_grid(points, guard_points, guard_weight):
+    """Frequency grid over the band, plus a lightly weighted guard band."""
+    w = np.linspace(0.0, EPS * np.pi, points)
+    weight = np.ones(points)
+    if guard_weight:
+        guard = np.linspace(0.82 * np.pi, np.pi, guard_points)
+        w = np.concatenate([w, guard])
+        weight = np.concatenate([weight, np.full(guard_points, guard_weight)])
+    return w, weight
+
+
+def design_vdf(levels, target, symmetric, guard_weight, quantized):
+    """Subfilters 1..3 fitting target(w, phi) - 1 by weighted least squares.
+
+    The guard band above 0.8pi carries a small weight only to keep the taps
+    bounded; the error there is not part of the design goal.
+    """
+    w, weight = band_grid(161, 20, guard_weight)
+    phi = np.linspace(-PHI_MAX, PHI_MAX, 41)
+    ww, pp = np.meshgrid(w, phi, indexing="ij")
+    rows = np.repeat(weight, len(phi))
+    ww, pp = ww.ravel(), pp.ravel()
+    d = np.arange(-VDF_HALF, VDF_HALF + 1)
+    basis = np.hstack([(pp ** order)[:, None] * np.exp(-1j * np.outer(ww, d))
+                       for order in (1, 2, 3)])
+    tie = vdf_tie(symmetric)
+    v = fit(levels, rows[:, None] * (basis @ tie), rows * (target(ww, pp) - 1.0),
+            "ls", quantized)
+    return (tie @ v).reshape(3, 2 * VDF_HALF + 1)
+
+
+def bandwidth_ratio(w, phi):
+    return bandwidth_response(w, phi) / bandwidth_response(w, 0.0)
+
+
+# -----------------------------------------------------------------------------
+# Low-pass filter (type I, minimax)
+# -----------------------------------------------------------------------------
+def lpf_system(stop_weight):
+    """Rows W(w) - 1 over the passband and stop_weight * W(w) over the stopband."""
+    wp = np.linspace(0.0, EPS * np.pi, 400)
+    ws = np.linspace(STOP * np.pi, np.pi, 100)
+    w = np.concatenate([wp, ws])
+    weight = np.concatenate([np.ones(len(wp)), np.full(len(ws), stop_weight)])
+    desired = np.concatenate([np.ones(len(wp)), np.zeros(len(ws))])
+    cosines = 2.0 * np.cos(np.outer(w, np.arange(1, LPF_HALF + 1)))
+    return weight, desired, cosines
+
+
+def design_lpf(levels, quantized, stop_weight=LPF_STOP_WEIGHT):
+    """Return (w, q) over d = -51..51, q = w/(1 - w[0]) with q[0] = 0.
+
+    W is designed with its centre tap free. Q is refitted on its own with the
+    centre of W fixed, so the rebuilt sample R = sum q[d] x[n-d] keeps the
+    minimax passband error after quantization.
+    """
+    weight, desired, cosines = lpf_system(stop_weight)
+    matrix_w = weight[:, None] * np.hstack([np.ones((len(weight), 1)), cosines])
+    v = solve(matrix_w, weight * desired, "minimax")
+    w0 = v[0]
+    if quantized:
+        v = fit(levels, matrix_w, weight * desired, "minimax", True)
+        matrix_q = weight[:, None] * (1.0 - w0) * cosines
+        half_q = fit(levels, matrix_q, weight * (desired - w0), "minimax", True)
+    else:
+        half_q = v[1:] / (1.0 - w0)
+    w_taps = np.concatenate([v[:0:-1], v])
+    q_taps = np.concatenate([half_q[::-1], [0.0], half_q])
+    return w_taps, q_taps
+
+
+# -----------------------------------------------------------------------------
+# Equalizer and estimator tables
+# -----------------------------------------------------------------------------
+FIR_GUARD_WEIGHT = 1e-3
+VDF_B_GUARD_WEIGHT = 1e-2
+
+
+def fir_system(target, half):
+    w, weight = band_grid(401, 50, FIR_GUARD_WEIGHT)
+    d = np.arange(-half, half + 1)
+    return weight[:, None] * np.exp(-1j * np.outer(w, d)), weight * target(w)
+
+
+def design_bweq(levels, quantized):
+    matrix, target = fir_system(lambda w: 1.0 / bandwidth_response(w, 0.0), EQ_HALF)
+    return fit(levels, matrix, target, "ls", quantized)
+
+
+def design_f0():
+    matrix, target = fir_system(lambda w: bandwidth_response(w, 0.0), VDF_HALF)
+    return solve(matrix, target, "ls")
+
+
+def round_half_up(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def estimator_tables(vdf_b_int, f0_int):
+    """EST_B_C0..3 = c_l * f0 on 65 taps, exact then rounded to COEF_FRAC."""
+    f0_int = [int(v) for v in f0_int]
+    pad = [0] * (EST_HALF - VDF_HALF)
+    tables = [pad + f0_int + pad]
+    for taps in vdf_b_int:
+        full = np.convolve(np.array([int(v) for v in taps], dtype=object),
+                           np.array(f0_int, dtype=object))
+        tables.append([round_half_up(int(v), COEF_FRAC) for v in full])
+    return tables
+
+
+# -----------------------------------------------------------------------------
+# Full design
+# -----------------------------------------------------------------------------
+def design(quantized=True, stop_weight=LPF_STOP_WEIGHT):
+    """All tables, as integer levels when quantized, else as float taps."""
+    levels = sopot_levels()
+    vdf_t = design_vdf(levels, timing_response, True, 0.0, quantized)
+    vdf_b = design_vdf(levels, bandwidth_ratio, False, VDF_B_GUARD_WEIGHT, quantized)
+    lpf_w, lpf_q = design_lpf(levels, quantized, stop_weight)
+    tables = {"LPF_Q": lpf_q, "LPF_W": lpf_w, "BWEQ_E": design_bweq(levels, quantized)}
+    for order in range(3):
+        tables["VDF_T_C%d" % (order + 1)] = vdf_t[order]
+        tables["VDF_B_C%d" % (order + 1)] = vdf_b[order]
+    f0 = design_f0()
+    if not quantized:
+        tables["F0"] = f0
+        return tables
+
+    scale = 1 << COEF_FRAC
+    tables = {k: [int(round(v * scale)) for v in t] for k, t in tables.items()}
+    f0_int = [int(v) for v in np.round(f0 * scale)]
+    vdf_b_int = [tables["VDF_B_C%d" % o] for o in (1, 2, 3)]
+    for order, table in enumerate(estimator_tables(vdf_b_int, f0_int)):
+        tables["EST_B_C%d" % order] = table
+    return tables
+
+
+TABLE_ORDER = ["VDF_T_C1", "VDF_T_C2", "VDF_T_C3",
+               "VDF_B_C1", "VDF_B_C2", "VDF_B_C3",
+               "LPF_Q", "LPF_W", "BWEQ_E",
+               "EST_B_C0", "EST_B_C1", "EST_B_C2", "EST_B_C3"]
+SOPOT_TABLES = TABLE_ORDER[:9]
+
+
+def cos_quarter():
+    return [int(round(COS_AMP * np.cos(np.pi / 2 * i / 1024))) for i in range(1025)]
+
+
+# -----------------------------------------------------------------------------
+# Writers
+# -----------------------------------------------------------------------------
+HEADER = "generated by scripts/design_coeffs.py, do not edit"
+
+
+def write_vh(tables, path):
+    lines = ["// %s" % HEADER,
+             "// " + "=" * 77,
+             "// mk_coeffs.vh : fixed filter tap tables",
+             "// " + "=" * 77,
+             "// Tap d of a table of half-length H sits at bits [(d+H)*COEF_W +: COEF_W].",
+             "// Every includer uses only some of the tables.",
+             "// verilator lint_off UNUSEDPARAM",
+             "",
+             "localparam integer COEF_W = %d;" % COEF_W,
+             ""]
+    mask = (1 << COEF_W) - 1
+    for name in TABLE_ORDER:
+        taps = tables[name]
+        words = ["%d'h%06X" % (COEF_W, v & mask) for v in reversed(taps)]
+        lines.append("localparam [%d*COEF_W-1:0] %s = {" % (len(taps), name))
+        for i in range(0, len(words), 6):
+            tail = "," if i + 6 < len(words) else ""
+            lines.append("  " + ", ".join(words[i:i + 6]) + tail)
+        lines.append("};")
+        lines.append("")
+    for name in SOPOT_TABLES:
+        count = sum(csd_digits(v) for v in tables[name])
+        lines.append("localparam integer %-18s = %d;" % (name + "_DIGITS", count))
+    lines.append("// verilator lint_on UNUSEDPARAM")
+    with open(path, "w") as f:
+        f.write("\n".join(lines) + "\n")
+
+
+def write_cos(path):
+    lines = ["// %s" % HEADER,
+             "// " + "=" * 77,
+             "// mk_cos_table.vh : quarter-wave cosine table",
+             "// " + "=" * 77,
+             "",
+             "function [17:0] cos_quarter;",
+             "  input [10:0] index;",
+             "  begin",
+             "    case (index)"]
+    for i, value in enumerate(cos_quarter()):
+        lines.append("      11'd%-4d: cos_quarter = 18'd%d;" % (i, value))
+    lines += ["      default: cos_quarter = 18'd0;",
+              "    endcase",
+              "  end",
+              "endfunction"]
+    with open(path, "w") as f:
+        f.write("\n".join(lines) + "\n")
+
+
+def write_py(tables, path):
+    lines = ["# %s" % HEADER,
+             "# " + "=" * 77,
+             "# coeff_table.py : fixed filter tables as integer lists",
+             "# " + "=" * 77,
+             "",
+             "COEF_W = %d" % COEF_W,
+             "COEF_FRAC = %d" % COEF_FRAC,
+             ""]
+    for name in TABLE_ORDER + ["COS_QUARTER"]:
+        values = tables[name] if name != "COS_QUARTER" else cos_quarter()
+        lines.append("%s = [" % name)
+        for i in range(0, len(values), 8):
+            lines.append("    " + ", ".join("%d" % v for v in values[i:i + 8]) + ",")
+        lines.append("]")
+        lines.append("")
+    with open(path, "w") as f:
+        f.write("\n".join(lines))
+
+
+# -----------------------------------------------------------------------------
+# Parsing and checks
+# -----------------------------------------------------------------------------
+def parse_vh(path):
+    """Integer tap lists from a generated mk_coeffs.vh, index d + H."""
+    text = open(path).read()
+    tables = {}
+    pattern = re.compile(r"localparam\s+\[(\d+)\*COEF_W-1:0\]\s+(\w+)\s*=\s*\{([^}]*)\};")
+    for count, name, body in pattern.findall(text):
+        words = [w.strip() for w in body.split(",") if w.strip()]
+        values = []
+        for word in words:
+            match = re.fullmatch(r"%d'h([0-9A-Fa-f]+)" % COEF_W, word)
+            if not match:
+                raise ValueError("%s: unparsed tap %r" % (name, word))
+            v = int(match.group(1), 16)
+            values.append(v - (1 << COEF_W) if v >> (COEF_W - 1) else v)
+        if len(values) != int(count):
+            raise ValueError("%s: %d taps, expected %s" % (name, len(values), count))
+        tables[name] = values[::-1]
+    missing = [n for n in TABLE_ORDER if n not in tables]
+    if missing:
+        raise ValueError("missing tables: " + ", ".join(missing))
+    return tables
+
+
+def parse_cos(path):
+    values = {}
+    for index, value in re.findall(r"11'd(\d+)\s*:\s*cos_quarter\s*=\s*18'd(\d+);",
+                                   open(path).read()):
+        values[int(index)] = int(value)
+    return [values.get(i) for i in range(1025)]
+
+
+def measure(tables):
+    """Worst-case response errors of integer tables, keyed as BOUNDS."""
+    s = float(1 << COEF_FRAC)
+    f = {k: np.array(v, dtype=float) / s for k, v in tables.items()}
+    w = np.linspace(0.0, EPS * np.pi, 801)
+    phi = np.linspace(-PHI_MAX, PHI_MAX, 81)
+    ws = np.linspace(STOP * np.pi, np.pi, 201)
+    vdf_t = vdf_response([f["VDF_T_C%d" % o] for o in (1, 2, 3)], w, phi)
+    vdf_b = vdf_response([f["VDF_B_C%d" % o] for o in (1, 2, 3)], w, phi)
+    ww, pp = np.meshgrid(w, phi, indexing="ij")
+    f_nom = bandwidth_response(w, 0.0)
+    return {
+        "vdf_t": np.max(np.abs(vdf_t - timing_response(ww, pp))),
+        "vdf_b": np.max(np.abs(vdf_b - bandwidth_ratio(ww, pp))),
+        "lpf_q": np.max(np.abs(response(f["LPF_Q"], w) - 1.0)),
+        "lpf_w": np.max(np.abs(response(f["LPF_W"], w) - 1.0)),
+        "lpf_stop": np.max(np.abs(response(f["LPF_W"], ws))),
+        "bweq": np.max(np.abs(response(f["BWEQ_E"], w) * f_nom - 1.0)),
+        "f0": np.max(np.abs(response(f["EST_B_C0"], w) - f_nom)),
+    }
+
+
+def check_tables(tables, cos_values):
+    """List of failure strings; empty when every check holds."""
+    failures = []
+    for name in SOPOT_TABLES:
+        worst = max(csd_digits(v) for v in tables[name])
+        if worst > MAX_DIGITS:
+            failures.append("%s: a tap has %d signed digits" % (name, worst))
+    if tables["LPF_Q"][LPF_HALF] != 0:
+        failures.append("LPF_Q centre tap is not zero")
+    expected = estimator_tables([tables["VDF_B_C%d" % o] for o in (1, 2, 3)],
+                                tables["EST_B_C0"][EST_HALF - VDF_HALF:EST_HALF + VDF_HALF + 1])
+    for order in range(4):
+        if [int(v) for v in expected[order]] != list(tables["EST_B_C%d" % order]):
+            failures.append("EST_B_C%d is not c_l * f0 rounded" % order)
+    if any(tables["EST_B_C0"][i] for i in range(EST_HALF - VDF_HALF)):
+        failures.append("EST_B_C0 has taps beyond |d| = 16")
+    errors = measure(tables)
+    for key, bound in BOUNDS.items():
+        if not errors[key] <= bound:
+            failures.append("%s: error %.3e above bound %.1e" % (key, errors[key], bound))
+    if cos_values != cos_quarter():
+        failures.append("cos_quarter table differs from round(131071*cos)")
+    return failures, errors
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--check", action="store_true",
+                        help="check the committed tables instead of writing them")
+    args = parser.parse_args()
+
+    if not args.check:
+        tables = design()
+        write_vh(tables, VH_PATH)
+        write_cos(COS_PATH)
+        write_py(tables, PY_PATH)
+
+    failures, errors = check_tables(parse_vh(VH_PATH), parse_cos(COS_PATH))
+    for key, bound in BOUNDS.items():
+        print("%-9s error %.3e  bound %.1e" % (key, errors[key], bound))
+    for line in failures:
+        print("FAIL " + line)
+    print("coefficient check %s" % ("failed" if failures else "passed"))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

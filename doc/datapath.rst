@@ -291,10 +291,11 @@ FIFO behaviour is specified in the interface specification, section 5.
 5. Calibration Path
 ===================
 
-The exact estimator, guard and bank arithmetic, with the cycle at which each
-reserved sample reads and writes parameters, is given in the Estimator and
-Bank Arithmetic specification (``doc/estimator.rst``). The equations are
-those of the architecture.
+The exact estimator and guard arithmetic, with the cycle at which each
+reserved sample reads and writes parameters, is given in the Estimator
+specification (``doc/estimator.rst``), and the commit arithmetic and timing in
+the Parameter Bank specification (``doc/bank.rst``). The equations are those
+of the architecture.
 
 * ``e = sigma - sigma_hat`` with ``sigma = c*2^-11`` the reserved code.
 * ``u_l = A*(Re{G_l}*cos(theta) - Im{G_l}*sin(theta))``, ``G_l`` the response
@@ -435,7 +436,7 @@ cycles after the block left mk_ingest.
 ---------------------
 
 mk_farrow_est, mk_nlms and mk_guard form the estimator, whose internal
-connections are given in the Estimator and Bank Arithmetic specification.
+connections are given in the Estimator specification.
 mk_pbank holds the banks. Their connections to the rest of the block are fixed
 here. Configuration inputs carry the register fields of the interface
 specification under the name ``cfg_<field>`` (for example ``cfg_mu`` is

@@ -1,0 +1,43 @@
+// =============================================================================
+// mk_farrow_est_sva.sv : pass sharing and slot use checks
+// =============================================================================
+
+module mk_farrow_est_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       run_b_reg,
+    input logic       run_c_reg,
+    input logic [2:0] gd_slot_accept,
+    input logic       auto_1_reg,
+    input logic       held_1_reg,
+    input logic [2:0] use_2_reg,
+    input logic [2:0] fe_slot_use,
+    input logic       fe_busy
+);
+
+  // The pass borrows slot 0's table and multipliers only from held slots.
+  a_table_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_b_reg |-> !(gd_slot_accept[0] && auto_1_reg && !held_1_reg));
+
+  a_multiplier_free :
+  assert property (@(posedge clk) disable iff (!rst_n) run_c_reg |-> !use_2_reg[0]);
+
+  // A slot taken while a pass held it never reaches mk_nlms.
+  a_held_unused :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_busy |-> ##5 (fe_slot_use == 3'b000));
+
+endmodule
+
+bind mk_farrow_est mk_farrow_est_sva u_mk_farrow_est_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .run_b_reg     (run_b_reg),
+    .run_c_reg     (run_c_reg),
+    .gd_slot_accept(gd_slot_accept),
+    .auto_1_reg    (auto_1_reg),
+    .held_1_reg    (held_1_reg),
+    .use_2_reg     (use_2_reg),
+    .fe_slot_use   (fe_slot_use),
+    .fe_busy       (fe_busy)
+);

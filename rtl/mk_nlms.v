@@ -1,0 +1,473 @@
+// =============================================================================
+// mk_nlms.v : estimator state, update pipelines and manual load
+// =============================================================================
+
+module mk_nlms (
+    clk,
+    rst_n,
+    fe_read_lane,
+    fe_slot_use,
+    fe_slot_lane,
+    fe_slot_code,
+    fe_slot_u,
+    fe_mu,
+    fe_zeta,
+    fe_lms,
+    fe_busy,
+    est_load,
+    est_load_alpha,
+    est_load_beta,
+    est_load_phi,
+    est_alpha,
+    est_beta,
+    est_phi,
+    inc_busy_skip,
+    inc_clamp,
+    inc_update,
+    est_busy
+);
+
+  `include "mk_defs.vh"
+
+  // ---------------------------------------------------------------------------
+  // Formats and timing
+  // ---------------------------------------------------------------------------
+  localparam integer ORDERS = 4;
+  localparam integer U_W = 23;
+  localparam integer MU_W = 18;
+  localparam integer ZETA_W = 24;
+  localparam integer PHI_OP_W = 20;
+  localparam integer BETA_OP_W = 22;
+  localparam integer PHI2_W = 17;
+  localparam integer PHI3_W = 14;
+  localparam integer NORM_W = 22;
+  localparam integer COUNT_W = 2;
+  localparam integer SLOT_U_W = ORDERS * U_W;
+  localparam integer SQUARE_W = 2 * PHI_OP_W;
+  localparam integer CUBE_W = PHI2_W + PHI_OP_W;
+  localparam integer AGE_W = 5;
+  localparam integer SWEEP_W = 5;
+
+  // Slot stages are named by the cycle after T0 in which they are visible.
+  localparam integer ENTRY = 5;
+  localparam integer READ = 9;
+  localparam integer WRITE = 15;
+
+  localparam [AGE_W-1:0] AGE_IDLE = 5'd31;
+  localparam [AGE_W-1:0] CANCEL_AGE = 5'd18;  // load in T0-13..T0+4
+  localparam [SWEEP_W-1:0] SWEEP_IDLE = 5'd18;
+  localparam [SWEEP_W-1:0] SWEEP_LAST_SQUARE = 5'd16;
+  localparam signed [SQUARE_W-1:0] SQUARE_HALF = 40'sd2097152;
+  localparam signed [CUBE_W-1:0] CUBE_HALF = 37'sd2097152;
+  localparam signed [PAR_W-1:0] ALPHA_MAX = ALPHA_LIMIT[PAR_W-1:0];
+  localparam signed [PAR_W-1:0] BETA_MAX = BETA_LIMIT[PAR_W-1:0];
+  localparam signed [PAR_W-1:0] PHI_MAX = PHI_LIMIT[PAR_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MAX_RESERVED*LANE_IDX_W-1:0] fe_read_lane;
+  input wire [MAX_RESERVED-1:0] fe_slot_use;
+  input wire [MAX_RESERVED*LANE_IDX_W-1:0] fe_slot_lane;
+  input wire [MAX_RESERVED*ADC_W-1:0] fe_slot_code;
+  input wire [MAX_RESERVED*SLOT_U_W-1:0] fe_slot_u;
+  input wire [MU_W-1:0] fe_mu;
+  input wire [ZETA_W-1:0] fe_zeta;
+  input wire fe_lms;
+  input wire fe_busy;
+  input wire est_load;
+  input wire [LANES*PAR_W-1:0] est_load_alpha;
+  input wire [LANES*PAR_W-1:0] est_load_beta;
+  input wire [LANES*PAR_W-1:0] est_load_phi;
+  output wire [LANES*PAR_W-1:0] est_alpha;
+  output wire [LANES*PAR_W-1:0] est_beta;
+  output wire [LANES*PAR_W-1:0] est_phi;
+  output wire [COUNT_W-1:0] inc_busy_skip;
+  output wire [COUNT_W-1:0] inc_clamp;
+  output wire [COUNT_W-1:0] inc_update;
+  output wire est_busy;
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic helpers
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic signed [PHI2_W-1:0] square_round;
+    input signed [PHI_OP_W-1:0] phi;
+    reg signed [SQUARE_W-1:0] rounded;
+    begin
+      rounded      = phi * phi + SQUARE_HALF;
+      square_round = rounded[PHI2_W+21:22];
+    end
+  endfunction
+
+  function automatic signed [PHI3_W-1:0] cube_round;
+    input signed [PHI2_W-1:0] phi2;
+    input signed [PHI_OP_W-1:0] phi;
+    reg signed [CUBE_W-1:0] rounded;
+    begin
+      rounded    = phi2 * phi + CUBE_HALF;
+      cube_round = rounded[PHI3_W+21:22];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic signed [PAR_W-1:0] clamp;
+    input signed [PAR_W-1:0] value;
+    input signed [PAR_W-1:0] limit;
+    begin
+      if (value > limit) begin
+        clamp = limit;
+      end else if (value < -limit) begin
+        clamp = -limit;
+      end else begin
+        clamp = value;
+      end
+    end
+  endfunction
+
+  function automatic [COUNT_W-1:0] count3;
+    input [MAX_RESERVED-1:0] bits;
+    begin
+      count3 = {1'b0, bits[0]} + {1'b0, bits[1]} + {1'b0, bits[2]};
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  reg signed [PAR_W-1:0] alpha_reg[0:LANES-1];
+  reg signed [PAR_W-1:0] beta_reg[0:LANES-1];
+  reg signed [PAR_W-1:0] phi_reg[0:LANES-1];
+  reg signed [PHI2_W-1:0] phi2_reg[0:LANES-1];
+  reg signed [PHI3_W-1:0] phi3_reg[0:LANES-1];
+  reg [LANES-1:0] busy_reg;
+
+  // ---------------------------------------------------------------------------
+  // Load tracking
+  // ---------------------------------------------------------------------------
+  reg [AGE_W-1:0] load_age_reg;
+  reg [SWEEP_W-1:0] sweep_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_age_reg    <= AGE_IDLE;
+      sweep_count_reg <= SWEEP_IDLE;
+    end else if (est_load) begin
+      load_age_reg    <= {{AGE_W - 1{1'b0}}, 1'b1};
+      sweep_count_reg <= {{SWEEP_W - 1{1'b0}}, 1'b1};
+    end else begin
+      if (load_age_reg != AGE_IDLE) begin
+        load_age_reg <= load_age_reg + 1'b1;
+      end
+      if (sweep_count_reg != SWEEP_IDLE) begin
+        sweep_count_reg <= sweep_count_reg + 1'b1;
+      end
+    end
+  end
+
+  wire recent_load = (load_age_reg <= CANCEL_AGE);
+  wire sweep_square = (sweep_count_reg != {SWEEP_W{1'b0}}) &&
+      (sweep_count_reg <= SWEEP_LAST_SQUARE);
+  wire [LANE_IDX_W-1:0] sweep_lane = sweep_count_reg[LANE_IDX_W-1:0] - 1'b1;
+
+  reg sweep_cube_reg;
+  reg [LANE_IDX_W-1:0] sweep_lane_reg;
+  reg signed [PHI_OP_W-1:0] sweep_phi_reg;
+  reg signed [PHI2_W-1:0] sweep_phi2_reg;
+
+  wire signed [PHI_OP_W-1:0] sweep_phi = phi_reg[sweep_lane][PHI_OP_W-1:0];
+  wire signed [PHI2_W-1:0] sweep_phi2 = square_round(sweep_phi);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_cube_reg <= 1'b0;
+    end else begin
+      sweep_cube_reg <= sweep_square;
+    end
+  end
+
+  always @(posedge clk) begin
+    sweep_lane_reg <= sweep_lane;
+    sweep_phi_reg  <= sweep_phi;
+    sweep_phi2_reg <= sweep_phi2;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot pipelines
+  // ---------------------------------------------------------------------------
+  wire [MAX_RESERVED-1:0] slot_start;
+  wire [MAX_RESERVED-1:0] slot_skip;
+  wire [MAX_RESERVED-1:0] slot_write;
+  wire [MAX_RESERVED-1:0] slot_clamped;
+  wire [MAX_RESERVED-1:0] slot_retire;
+  wire [MAX_RESERVED*LANE_IDX_W-1:0] read_lane;
+  wire [MAX_RESERVED*LANE_IDX_W-1:0] write_lane;
+  wire [MAX_RESERVED*PAR_W-1:0] new_alpha;
+  wire [MAX_RESERVED*PAR_W-1:0] new_beta;
+  wire [MAX_RESERVED*PAR_W-1:0] new_phi;
+
+  reg [MAX_RESERVED-1:0] refresh_square_reg;
+  reg [MAX_RESERVED-1:0] refresh_cube_reg;
+  reg [LANE_IDX_W-1:0] refresh_lane_reg[0:MAX_RESERVED-1][1:2];
+  reg signed [PHI_OP_W-1:0] refresh_phi_reg[0:MAX_RESERVED-1][1:2];
+  reg signed [PHI2_W-1:0] refresh_phi2_reg[0:MAX_RESERVED-1];
+  wire [MAX_RESERVED*PHI2_W-1:0] refresh_square;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < MAX_RESERVED; slot = slot + 1) begin : g_slot
+      reg [LANE_IDX_W-1:0] lane_reg[ENTRY+1:WRITE];
+      reg [ADC_W-1:0] code_reg[ENTRY+1:READ+1];
+      reg [SLOT_U_W-1:0] u_reg[ENTRY+1:READ+1];
+      reg use_reg[ENTRY+1:READ];
+      reg live_reg[ENTRY+1:WRITE];
+      reg started_reg[READ+1:WRITE];
+      reg signed [BETA_OP_W-1:0] norm_beta_reg;
+      reg signed [PHI_OP_W-1:0] norm_phi_reg;
+      reg signed [PHI2_W-1:0] norm_phi2_reg;
+      reg signed [PHI3_W-1:0] norm_phi3_reg;
+      reg signed [PAR_W-1:0] loop_alpha_reg;
+      reg signed [PAR_W-1:0] loop_beta_reg;
+      reg signed [PAR_W-1:0] loop_phi_reg;
+      reg signed [PHI2_W-1:0] loop_phi2_reg;
+      reg signed [PHI3_W-1:0] loop_phi3_reg;
+      wire [LANE_IDX_W-1:0] norm_lane = fe_read_lane[slot*LANE_IDX_W+:LANE_IDX_W];
+      wire signed [NORM_W-1:0] norm_alpha;
+      wire signed [NORM_W-1:0] norm_beta;
+      wire signed [NORM_W-1:0] norm_phi;
+      wire signed [PAR_W-1:0] loop_alpha_new;
+      wire signed [PAR_W-1:0] loop_beta_new;
+      wire signed [PAR_W-1:0] loop_phi_new;
+      wire loop_clamped;
+      integer field_stage;
+      integer stage;
+
+      // Normalization read in T0+4
+      always @(posedge clk) begin
+        norm_beta_reg <= beta_reg[norm_lane][BETA_OP_W-1:0];
+        norm_phi_reg  <= phi_reg[norm_lane][PHI_OP_W-1:0];
+        norm_phi2_reg <= phi2_reg[norm_lane];
+        norm_phi3_reg <= phi3_reg[norm_lane];
+      end
+
+      // Slot fields from T0+5 to the loop
+      always @(posedge clk) begin
+        lane_reg[ENTRY+1] <= fe_slot_lane[slot*LANE_IDX_W+:LANE_IDX_W];
+        code_reg[ENTRY+1] <= fe_slot_code[slot*ADC_W+:ADC_W];
+        u_reg[ENTRY+1]    <= fe_slot_u[slot*SLOT_U_W+:SLOT_U_W];
+        for (field_stage = ENTRY + 2; field_stage <= WRITE; field_stage = field_stage + 1) begin
+          lane_reg[field_stage] <= lane_reg[field_stage-1];
+        end
+        for (field_stage = ENTRY + 2; field_stage <= READ + 1; field_stage = field_stage + 1) begin
+          code_reg[field_stage] <= code_reg[field_stage-1];
+          u_reg[field_stage]    <= u_reg[field_stage-1];
+        end
+      end
+
+      // A load anywhere from T0-13 to the write-back cancels the slot.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          for (stage = ENTRY + 1; stage <= READ; stage = stage + 1) begin
+            use_reg[stage] <= 1'b0;
+          end
+          for (stage = ENTRY + 1; stage <= WRITE; stage = stage + 1) begin
+            live_reg[stage] <= 1'b0;
+          end
+          for (stage = READ + 1; stage <= WRITE; stage = stage + 1) begin
+            started_reg[stage] <= 1'b0;
+          end
+        end else begin
+          use_reg[ENTRY+1]  <= fe_slot_use[slot];
+          live_reg[ENTRY+1] <= fe_slot_use[slot] & ~recent_load & ~est_load;
+          for (stage = ENTRY + 2; stage <= READ; stage = stage + 1) begin
+            use_reg[stage] <= use_reg[stage-1];
+          end
+          for (stage = ENTRY + 2; stage <= WRITE; stage = stage + 1) begin
+            live_reg[stage] <= live_reg[stage-1] & ~est_load;
+          end
+          started_reg[READ+1] <= slot_start[slot];
+          for (stage = READ + 2; stage <= WRITE; stage = stage + 1) begin
+            started_reg[stage] <= started_reg[stage-1];
+          end
+        end
+      end
+
+      // Loop read and busy test in T0+9
+      assign read_lane[slot*LANE_IDX_W+:LANE_IDX_W] = lane_reg[READ];
+      assign slot_start[slot] = use_reg[READ] & ~busy_reg[lane_reg[READ]];
+      assign slot_skip[slot] = use_reg[READ] & busy_reg[lane_reg[READ]];
+
+      always @(posedge clk) begin
+        loop_alpha_reg <= alpha_reg[lane_reg[READ]];
+        loop_beta_reg  <= beta_reg[lane_reg[READ]];
+        loop_phi_reg   <= phi_reg[lane_reg[READ]];
+        loop_phi2_reg  <= phi2_reg[lane_reg[READ]];
+        loop_phi3_reg  <= phi3_reg[lane_reg[READ]];
+      end
+
+      mk_nlms_norm u_norm (
+          .clk         (clk),
+          .s_u         (fe_slot_u[slot*SLOT_U_W+:SLOT_U_W]),
+          .s_beta      (norm_beta_reg),
+          .s_phi       (norm_phi_reg),
+          .s_phi2      (norm_phi2_reg),
+          .s_phi3      (norm_phi3_reg),
+          .s_mu        (fe_mu),
+          .s_zeta      (fe_zeta),
+          .s_lms       (fe_lms),
+          .m_norm_alpha(norm_alpha),
+          .m_norm_beta (norm_beta),
+          .m_norm_phi  (norm_phi)
+      );
+
+      mk_nlms_loop u_loop (
+          .clk         (clk),
+          .s_u         (u_reg[READ+1]),
+          .s_code      (code_reg[READ+1]),
+          .s_alpha     (loop_alpha_reg),
+          .s_beta      (loop_beta_reg),
+          .s_phi       (loop_phi_reg),
+          .s_phi2      (loop_phi2_reg),
+          .s_phi3      (loop_phi3_reg),
+          .s_norm_alpha(norm_alpha),
+          .s_norm_beta (norm_beta),
+          .s_norm_phi  (norm_phi),
+          .m_alpha     (loop_alpha_new),
+          .m_beta      (loop_beta_new),
+          .m_phi       (loop_phi_new),
+          .m_clamped   (loop_clamped)
+      );
+
+      // Write-back in T0+15
+      assign slot_retire[slot] = started_reg[WRITE];
+      assign slot_write[slot] = started_reg[WRITE] & live_reg[WRITE] & ~est_load;
+      assign slot_clamped[slot] = loop_clamped;
+      assign write_lane[slot*LANE_IDX_W+:LANE_IDX_W] = lane_reg[WRITE];
+      assign new_alpha[slot*PAR_W+:PAR_W] = loop_alpha_new;
+      assign new_beta[slot*PAR_W+:PAR_W] = loop_beta_new;
+      assign new_phi[slot*PAR_W+:PAR_W] = loop_phi_new;
+
+      // phi2 and phi3 refresh in T0+16 and T0+17
+      always @(posedge clk) begin
+        refresh_lane_reg[slot][1] <= lane_reg[WRITE];
+        refresh_phi_reg[slot][1]  <= loop_phi_new[PHI_OP_W-1:0];
+        refresh_lane_reg[slot][2] <= refresh_lane_reg[slot][1];
+        refresh_phi_reg[slot][2]  <= refresh_phi_reg[slot][1];
+        refresh_phi2_reg[slot]    <= refresh_square[slot*PHI2_W+:PHI2_W];
+      end
+
+      assign refresh_square[slot*PHI2_W+:PHI2_W] = square_round(refresh_phi_reg[slot][1]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refresh_square_reg <= {MAX_RESERVED{1'b0}};
+      refresh_cube_reg   <= {MAX_RESERVED{1'b0}};
+    end else begin
+      refresh_square_reg <= slot_write;
+      refresh_cube_reg   <= refresh_square_reg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Busy vector
+  // ---------------------------------------------------------------------------
+  integer busy_slot;
+  integer index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= {LANES{1'b0}};
+    end else begin
+      for (busy_slot = 0; busy_slot < MAX_RESERVED; busy_slot = busy_slot + 1) begin
+        if (slot_retire[busy_slot]) begin
+          busy_reg[write_lane[busy_slot*LANE_IDX_W+:LANE_IDX_W]] <= 1'b0;
+        end
+        if (slot_start[busy_slot]) begin
+          busy_reg[read_lane[busy_slot*LANE_IDX_W+:LANE_IDX_W]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // State writes
+  // ---------------------------------------------------------------------------
+  // Later statements win: a load over a write-back, a sweep over a refresh.
+  integer lane;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        alpha_reg[lane] <= {PAR_W{1'b0}};
+        beta_reg[lane]  <= {PAR_W{1'b0}};
+        phi_reg[lane]   <= {PAR_W{1'b0}};
+        phi2_reg[lane]  <= {PHI2_W{1'b0}};
+        phi3_reg[lane]  <= {PHI3_W{1'b0}};
+      end
+    end else begin
+      for (index = 0; index < MAX_RESERVED; index = index + 1) begin
+        if (slot_write[index]) begin
+          alpha_reg[write_lane[index*LANE_IDX_W+:LANE_IDX_W]] <= new_alpha[index*PAR_W+:PAR_W];
+          beta_reg[write_lane[index*LANE_IDX_W+:LANE_IDX_W]]  <= new_beta[index*PAR_W+:PAR_W];
+          phi_reg[write_lane[index*LANE_IDX_W+:LANE_IDX_W]]   <= new_phi[index*PAR_W+:PAR_W];
+        end
+        if (refresh_square_reg[index]) begin
+          phi2_reg[refresh_lane_reg[index][1]] <= refresh_square[index*PHI2_W+:PHI2_W];
+        end
+        if (refresh_cube_reg[index]) begin
+          phi3_reg[refresh_lane_reg[index][2]] <=
+              cube_round(refresh_phi2_reg[index], refresh_phi_reg[index][2]);
+        end
+      end
+      if (sweep_square) begin
+        phi2_reg[sweep_lane] <= sweep_phi2;
+      end
+      if (sweep_cube_reg) begin
+        phi3_reg[sweep_lane_reg] <= cube_round(sweep_phi2_reg, sweep_phi_reg);
+      end
+      if (est_load) begin
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          alpha_reg[lane] <= clamp(est_load_alpha[lane*PAR_W+:PAR_W], ALPHA_MAX);
+          beta_reg[lane]  <= clamp(est_load_beta[lane*PAR_W+:PAR_W], BETA_MAX);
+          phi_reg[lane]   <= clamp(est_load_phi[lane*PAR_W+:PAR_W], PHI_MAX);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counters and outputs
+  // ---------------------------------------------------------------------------
+  reg [COUNT_W-1:0] busy_skip_reg;
+  reg [COUNT_W-1:0] update_reg;
+  reg [COUNT_W-1:0] clamp_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_skip_reg <= {COUNT_W{1'b0}};
+      update_reg    <= {COUNT_W{1'b0}};
+      clamp_reg     <= {COUNT_W{1'b0}};
+    end else begin
+      busy_skip_reg <= count3(slot_skip);
+      update_reg    <= count3(slot_write);
+      clamp_reg     <= count3(slot_write & slot_clamped);
+    end
+  end
+
+  genvar out_lane;
+  generate
+    for (out_lane = 0; out_lane < LANES; out_lane = out_lane + 1) begin : g_state_out
+      assign est_alpha[out_lane*PAR_W+:PAR_W] = alpha_reg[out_lane];
+      assign est_beta[out_lane*PAR_W+:PAR_W]  = beta_reg[out_lane];
+      assign est_phi[out_lane*PAR_W+:PAR_W]   = phi_reg[out_lane];
+    end
+  endgenerate
+
+  assign inc_busy_skip = busy_skip_reg;
+  assign inc_update = update_reg;
+  assign inc_clamp = clamp_reg;
+  assign est_busy      = fe_busy | ((sweep_count_reg != {SWEEP_W{1'b0}}) &&
+                                    (sweep_count_reg != SWEEP_IDLE));
+
+endmodule

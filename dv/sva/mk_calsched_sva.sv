@@ -1,0 +1,73 @@
+// =============================================================================
+// mk_calsched_sva.sv : reserved-instant spacing and strobe assertions
+// =============================================================================
+
+module mk_calsched_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] cfg_mode,
+    input logic [15:0] cal_inject,
+    input logic [15:0] sched_res_mask,
+    input logic [ 2:0] sched_slot_valid
+);
+
+  localparam int MIN_SPACING = 7;
+  localparam int MAX_PER_BLOCK = 3;
+  localparam int FAR = 1000;
+
+  // ---------------------------------------------------------------------------
+  // Spacing across blocks
+  // ---------------------------------------------------------------------------
+  // last_reg is the distance from the first sample of the block back to the
+  // last strobed instant.
+  int   last_reg;
+  int   last_next;
+  logic spacing_ok;
+
+  always_comb begin
+    int previous;
+    previous   = -last_reg;
+    spacing_ok = 1'b1;
+    for (int lane = 0; lane < 16; lane++) begin
+      if (cal_inject[lane]) begin
+        if (lane - previous < MIN_SPACING) spacing_ok = 1'b0;
+        previous = lane;
+      end
+    end
+    last_next = (16 - previous > FAR) ? FAR : 16 - previous;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_reg <= FAR;
+    else last_reg <= last_next;
+  end
+
+  a_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) spacing_ok)
+  else $error("strobed instants closer than %0d samples", MIN_SPACING);
+
+  a_per_block :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(cal_inject) <= MAX_PER_BLOCK)
+  else $error("more than %0d strobes in one block", MAX_PER_BLOCK);
+
+  a_off_no_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_mode == 2'd3 |-> cal_inject == 16'h0)
+  else $error("strobe while calibration is off");
+
+  a_slots_match_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      sched_res_mask
+  ) == $countones(
+      sched_slot_valid
+  ))
+  else $error("reserved mask and slot count disagree");
+
+  a_slots_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid == 3'b000 || sched_slot_valid == 3'b001 ||
+      sched_slot_valid == 3'b011 || sched_slot_valid == 3'b111)
+  else $error("slots not filled from slot 0");
+
+endmodule
+
+bind mk_calsched mk_calsched_sva u_mk_calsched_sva (.*);

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/mk_ram_1r1w.v
+rtl/mk_axis_out.v
+dv/sva/mk_axis_out_sva.sv
+dv/unit/mk_axis_out/tb_mk_axis_out.sv

@@ -1,0 +1,159 @@
+// =============================================================================
+// tb_mk_bweq.sv : bandwidth equalizer and output rounding testbench
+// =============================================================================
+
+module tb_mk_bweq;
+
+  `include "mk_coeffs.vh"
+
+  localparam int MAX_CYCLES = 100000;
+  localparam int RUN_CYCLES = 20000;
+  localparam int LATENCY = 6;
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+  logic [287:0] s_x_data;
+  logic [ 43:0] s_x_tag;
+  logic [255:0] m_out_data;
+  logic [ 43:0] m_out_tag;
+
+  always #2 clk = ~clk;
+
+  mk_bweq dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_x_data  (s_x_data),
+      .s_x_tag   (s_x_tag),
+      .m_out_data(m_out_data),
+      .m_out_tag (m_out_tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [287:0] data;
+    logic [43:0]  tag;
+  } block_t;
+
+  block_t blocks   [longint];
+  longint cycle;
+  int     errors;
+  longint clips;
+  longint winv_set;
+  int     taps     [33];
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 12) $display("cycle %0d: %s", cycle, what);
+  endtask
+
+  // Sample n of the stream, zero for invalid blocks and cycles before reset
+  function automatic longint sample (longint n);
+    longint b;
+    b = (n >= 0) ? n / 16 : -1;
+    if (b < 0 || !blocks.exists(b) || !blocks[b].tag[0]) return 0;
+    return longint'($signed(blocks[b].data[18*(n%16)+:18]));
+  endfunction
+
+  function automatic void expect_block(longint b, output logic [255:0] data,
+                                       output logic [43:0] tag);
+    tag = blocks[b].tag;
+    if (tag[2]) begin
+      if (!(b >= 1 && blocks[b-1].tag[0]) || !blocks[b+1].tag[0]) tag[7] = 1'b1;
+    end
+    for (int k = 0; k < 16; k++) begin
+      longint acc, v;
+      if (tag[2]) begin
+        acc = 0;
+        for (int d = -16; d <= 16; d++) acc += longint'(taps[d+16]) * sample (16 * b + k - d);
+        v = (acc + (1 << 20)) >>> 21;
+      end else begin
+        v = (longint'($signed(blocks[b].data[18*k+:18])) * longint'(blocks[b].tag[0]) + 1) >>> 1;
+      end
+      if (v > 32767) begin
+        v = 32767;
+        tag[28+k] = tag[28+k] | tag[0];
+      end else if (v < -32768) begin
+        v = -32768;
+        tag[28+k] = tag[28+k] | tag[0];
+      end
+      data[16*k+:16] = 16'(v);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blocks.delete();
+      cycle = 0;
+    end else begin
+      blocks[cycle] = '{data: s_x_data, tag: s_x_tag};
+      if (cycle < LATENCY) begin
+        if (m_out_tag !== '0) fail("tag not reset");
+      end else begin
+        logic [255:0] data;
+        logic [ 43:0] tag;
+        expect_block(cycle - LATENCY, data, tag);
+        if (m_out_tag !== tag) fail($sformatf("tag %h, expected %h", m_out_tag, tag));
+        if (m_out_data !== data) fail($sformatf("data differs, model %0d", tag[2]));
+        clips += $countones(tag[43:28] & ~blocks[cycle-LATENCY].tag[43:28]);
+        if (tag[7] && !blocks[cycle-LATENCY].tag[7]) winv_set++;
+        if (blocks.exists(cycle - LATENCY - 2)) blocks.delete(cycle - LATENCY - 2);
+      end
+      cycle++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  int valid_gap_pct;
+  int big_pct;
+
+  task automatic drive_cycle();
+    @(negedge clk);
+    for (int k = 0; k < 16; k++) begin
+      s_x_data[18*k+:18] = ($urandom_range(99) < big_pct) ? 18'($urandom()) :
+          18'($signed(16'($urandom())));
+    end
+    s_x_tag = {$urandom(), $urandom()};
+    s_x_tag[0] = ($urandom_range(99) >= valid_gap_pct);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int d = -16; d <= 16; d++) taps[d+16] = int'($signed(BWEQ_E[(d+16)*COEF_W+:COEF_W]));
+    errors = 0;
+    clips = 0;
+    winv_set = 0;
+    valid_gap_pct = 5;
+    big_pct = 10;
+    repeat (3) drive_cycle();
+    rst_n = 1'b1;
+    for (int run = 0; run < RUN_CYCLES / 1000; run++) begin
+      valid_gap_pct = (run % 2 == 0) ? 0 : int'($urandom_range(1, 30));
+      big_pct = int'($urandom_range(0, 60));
+      repeat (1000) drive_cycle();
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) drive_cycle();
+    rst_n = 1'b1;
+    repeat (200) drive_cycle();
+    $display("cycles %0d, saturated lanes %0d, window-invalid flags set %0d", cycle, clips,
+             winv_set);
+    if (clips == 0 || winv_set == 0) fail("saturation or window-invalid flag not exercised");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED %0d mismatches", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (MAX_CYCLES) @(posedge clk);
+    $display("TEST FAILED watchdog after %0d cycles", MAX_CYCLES);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/mk_ram_1r1w.v
+rtl/mk_calsched.v
+dv/sva/mk_calsched_sva.sv
+dv/unit/mk_calsched/tb_mk_calsched.sv

@@ -1,0 +1,213 @@
+// =============================================================================
+// mk_axis_out.v : output skid FIFO and AXI4-Stream master
+// =============================================================================
+
+module mk_axis_out (
+    clk,
+    rst_n,
+    s_out_data,
+    s_out_tag,
+    cmd_discard,
+    m_axis_tready,
+    m_axis_tvalid,
+    m_axis_tdata,
+    m_axis_tuser,
+    fifo_level,
+    overflow_inc
+);
+
+  `include "mk_defs.vh"
+
+  localparam integer DATA_W = LANES * OUT_W;
+  localparam integer BEAT_W = TUSER_W + DATA_W;
+  localparam integer RAM_ADDR_W = 6;
+  localparam integer RAM_DEPTH = 64;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [DATA_W-1:0] s_out_data;
+  input wire [TAG_W-1:0] s_out_tag;
+  input wire cmd_discard;
+  input wire m_axis_tready;
+  output wire m_axis_tvalid;
+  output wire [DATA_W-1:0] m_axis_tdata;
+  output wire [TUSER_W-1:0] m_axis_tuser;
+  output wire [FIFO_LEVEL_W-1:0] fifo_level;
+  output wire [FIFO_LEVEL_W-1:0] overflow_inc;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  // Beats leave in the order: offered register, second register, the RAM
+  // read in flight, the RAM, the arriving beat.
+  reg                     offer_valid_reg;
+  reg  [      BEAT_W-1:0] offer_beat_reg;
+  reg                     second_valid_reg;
+  reg  [      BEAT_W-1:0] second_beat_reg;
+  reg                     read_flight_reg;
+  reg  [  RAM_ADDR_W-1:0] head_reg;
+  reg  [  RAM_ADDR_W-1:0] tail_reg;
+  reg  [FIFO_LEVEL_W-1:0] ram_count_reg;
+  reg  [FIFO_LEVEL_W-1:0] level_reg;
+  reg                     overflow_flag_reg;
+
+  wire [      BEAT_W-1:0] ram_beat;
+
+  // ---------------------------------------------------------------------------
+  // Arriving beat
+  // ---------------------------------------------------------------------------
+  wire                    in_valid = s_out_tag[TAG_VALID];
+  wire [     TUSER_W-1:0] in_user;
+  wire                    in_flag;
+
+  assign in_user[TUSER_RECON_LSB+:LANES] = s_out_tag[TAG_RES_LSB+:LANES];
+  assign in_user[TUSER_CLIP_LSB+:LANES] = s_out_tag[TAG_CLIP_LSB+:LANES];
+  assign in_user[TUSER_OVERFLOW] = in_flag;
+  assign in_user[TUSER_WINV] = s_out_tag[TAG_WINV];
+  assign in_user[TUSER_EVT_LSB+:TAG_EVT_W] = s_out_tag[TAG_EVT_LSB+:TAG_EVT_W];
+  assign in_user[TUSER_W-1:TUSER_EVT_LSB+TAG_EVT_W] =
+      {(TUSER_W - TUSER_EVT_LSB - TAG_EVT_W) {1'b0}};
+
+  wire [BEAT_W-1:0] in_beat = {in_user, s_out_data};
+
+  // ---------------------------------------------------------------------------
+  // Acceptance, overflow and discard
+  // ---------------------------------------------------------------------------
+  wire pop = offer_valid_reg && m_axis_tready;
+  wire overflow = in_valid && (level_reg == FIFO_DEPTH[FIFO_LEVEL_W-1:0]) && !pop;
+  wire discard = overflow || cmd_discard;
+  wire write_in = in_valid && !overflow;
+  wire [FIFO_LEVEL_W-1:0] held_behind = level_reg - {{(FIFO_LEVEL_W - 1) {1'b0}}, offer_valid_reg};
+  wire [FIFO_LEVEL_W-1:0] discard_count = discard ? held_behind : {FIFO_LEVEL_W{1'b0}};
+  wire dropped_any = discard && (held_behind != 0 || overflow);
+
+  assign in_flag = overflow_flag_reg || dropped_any;
+
+  // ---------------------------------------------------------------------------
+  // Output registers
+  // ---------------------------------------------------------------------------
+  wire keep_offer = offer_valid_reg && !pop;
+  wire keep_second = second_valid_reg && !discard;
+  wire keep_read = read_flight_reg && !discard;
+  wire ram_empty = discard || (ram_count_reg == 0);
+  wire [1:0] kept = {1'b0, keep_offer} + {1'b0, keep_second} + {1'b0, keep_read};
+  wire in_to_regs = write_in && ram_empty && (kept < 2'd2);
+  wire in_to_ram = write_in && !in_to_regs;
+  wire [1:0] regs_after = kept + {1'b0, in_to_regs};
+  wire issue_read = !ram_empty && (regs_after < 2'd2);
+
+  reg offer_valid_next;
+  reg [BEAT_W-1:0] offer_beat_next;
+  reg second_valid_next;
+  reg [BEAT_W-1:0] second_beat_next;
+
+  always @(*) begin
+    offer_valid_next  = 1'b1;
+    offer_beat_next   = offer_beat_reg;
+    second_valid_next = 1'b0;
+    second_beat_next  = second_beat_reg;
+    if (keep_offer) begin
+      if (keep_second) begin
+        second_valid_next = 1'b1;
+      end else if (keep_read) begin
+        second_valid_next = 1'b1;
+        second_beat_next  = ram_beat;
+      end else if (in_to_regs) begin
+        second_valid_next = 1'b1;
+        second_beat_next  = in_beat;
+      end
+    end else if (keep_second) begin
+      offer_beat_next = second_beat_reg;
+      if (keep_read) begin
+        second_valid_next = 1'b1;
+        second_beat_next  = ram_beat;
+      end else if (in_to_regs) begin
+        second_valid_next = 1'b1;
+        second_beat_next  = in_beat;
+      end
+    end else if (keep_read) begin
+      offer_beat_next = ram_beat;
+      if (in_to_regs) begin
+        second_valid_next = 1'b1;
+        second_beat_next  = in_beat;
+      end
+    end else if (in_to_regs) begin
+      offer_beat_next = in_beat;
+    end else begin
+      offer_valid_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    offer_beat_reg  <= offer_beat_next;
+    second_beat_reg <= second_beat_next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // RAM pointers and counts
+  // ---------------------------------------------------------------------------
+  wire [FIFO_LEVEL_W-1:0] level_kept = discard ? {{(FIFO_LEVEL_W - 1) {1'b0}}, keep_offer}
+                                               : level_reg - {{(FIFO_LEVEL_W - 1) {1'b0}}, pop};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_reg   <= 1'b0;
+      second_valid_reg  <= 1'b0;
+      read_flight_reg   <= 1'b0;
+      head_reg          <= {RAM_ADDR_W{1'b0}};
+      tail_reg          <= {RAM_ADDR_W{1'b0}};
+      ram_count_reg     <= {FIFO_LEVEL_W{1'b0}};
+      level_reg         <= {FIFO_LEVEL_W{1'b0}};
+      overflow_flag_reg <= 1'b0;
+    end else begin
+      offer_valid_reg  <= offer_valid_next;
+      second_valid_reg <= second_valid_next;
+      read_flight_reg  <= issue_read;
+      level_reg        <= level_kept + {{(FIFO_LEVEL_W - 1) {1'b0}}, write_in};
+
+      if (discard) begin
+        head_reg      <= tail_reg;
+        ram_count_reg <= {FIFO_LEVEL_W{1'b0}};
+      end else begin
+        if (issue_read) begin
+          head_reg <= head_reg + 1'b1;
+        end
+        if (in_to_ram) begin
+          tail_reg <= tail_reg + 1'b1;
+        end
+        ram_count_reg <= ram_count_reg + {{(FIFO_LEVEL_W - 1) {1'b0}}, in_to_ram}
+                                       - {{(FIFO_LEVEL_W - 1) {1'b0}}, issue_read};
+      end
+
+      if (write_in) begin
+        overflow_flag_reg <= 1'b0;
+      end else if (dropped_any) begin
+        overflow_flag_reg <= 1'b1;
+      end
+    end
+  end
+
+  mk_ram_1r1w #(
+      .WIDTH (BEAT_W),
+      .DEPTH (RAM_DEPTH),
+      .ADDR_W(RAM_ADDR_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (in_to_ram),
+      .wr_addr(tail_reg),
+      .wr_data(in_beat),
+      .rd_en  (issue_read),
+      .rd_addr(head_reg),
+      .rd_data(ram_beat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign m_axis_tvalid = offer_valid_reg && rst_n;
+  assign m_axis_tdata  = offer_beat_reg[DATA_W-1:0];
+  assign m_axis_tuser  = offer_beat_reg[BEAT_W-1:DATA_W];
+  assign fifo_level    = level_reg;
+  assign overflow_inc  = discard_count + {{(FIFO_LEVEL_W - 1) {1'b0}}, overflow};
+
+endmodule

@@ -1,0 +1,138 @@
+=====================================
+Merak-TIADC Bit-Accurate Model
+=====================================
+
+1. Design
+=========
+
+The bit-accurate model is a transaction-level model of ``mk_top`` written
+from the Interface Specification, the Datapath and Unit Contract, the
+Estimator specification and the Parameter Bank specification. It replays an
+input timeline recorded by the testbench and writes the observation file that
+the RTL must reproduce exactly: every accepted beat with its cycle, the inject
+strobes and DAC word of every cycle, and every APB read and write response.
+
+The control state advances one cycle at a time. This covers the register
+file, the calibration sequencer and its lead delay line, lane alignment and
+block tags, both parameter banks with their commit schedule, the estimator
+slots and the output FIFO. The sample values of the signal path are a pure
+function of the block stream, its tags and the bank named in each tag, so
+mk_ogcorr, the six stages and mk_bweq are evaluated afterwards over the whole
+run with NumPy ``int64`` arithmetic. The bank contents of a block are taken
+when the block is tagged, which the bank holdoff makes equal to what every
+later unit reads. All arithmetic is on integers, and the only tables are the
+generated tables of ``dv/model/coeff_table.py``.
+
+The model is split into the modules listed below.
+
+.. list-table:: Model modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``fixed_signal.py``
+     - operators, mk_ogcorr, mk_gsi_stage, mk_bweq over block streams
+   * - ``fixed_front.py``
+     - mk_calsched sequencer, NCO and lead delay line, mk_ingest alignment
+   * - ``fixed_bank.py``
+     - mk_pbank requests, commit schedule, divider and derived terms
+   * - ``fixed_estimator.py``
+     - mk_guard qualification, Farrow pass, reference terms, NLMS and LMS loop
+   * - ``fixed_regs.py``
+     - mk_regs register map, access rules, counters and interrupt status
+   * - ``fixed_top.py``
+     - cycle loop, output FIFO, beat formatting
+   * - ``replay.py``
+     - timeline parser and command line
+   * - ``fixed_stimulus.py``
+     - timeline writer used by the model's own tests
+
+2. Use
+======
+
+The model is run from the repository root with the project environment::
+
+   build/venv/bin/python -m dv.model.replay <timeline> <expected_out>
+
+Each reset in the timeline starts a new run of the model, whose cycle 0 is the
+cycle after the last ``R`` line of that reset. Nothing is written for cycles
+before the first reset. Output lines carry the testbench's cycle numbers in
+hexadecimal and are ordered by cycle, and within a cycle as ``B``, ``I``,
+``Q``, ``E``. A line that cannot be parsed, a cycle without exactly one ``C``
+line, an APB access during reset and a divider or reciprocal input outside
+its specified range stop the replay with an error.
+
+The guard functions that the Estimator specification lists as not built
+(outlier test, acquisition, out-of-band monitor, watchdog) are not modelled,
+and their flags, counters and status bits read zero, as specified.
+
+3. Checks
+=========
+
+The model is checked by ``pytest`` in ``dv/model/tests``, which ``make test``
+runs. The double-precision reference is ``dv/model/double_model.py`` with the
+committed (quantized) taps and the staged parameters, so the differences
+measured below come from the fixed-point arithmetic alone. The checks and
+their bounds are listed below.
+
+.. list-table:: Model checks
+   :header-rows: 1
+
+   * - Check
+     - Bound
+     - Test file
+   * - mk_ogcorr against ``(c - alpha)(1 + bm)/(1 + beta)``, every code
+     - 1 LSB of ``x``
+     - ``test_fixed_signal.py``
+   * - Each stage iterate against the double two-pass iterate, timing model,
+       Msigma 7 and 9, GSI and aGSI
+     - 6 LSB of ``x``
+     - ``test_fixed_signal.py``
+   * - Output against the double two-pass output, six iterations, both models
+       and forms, paper vectors
+     - 3 LSB peak, 0.6 LSB rms, SNDR within 0.1 dB
+     - ``test_fixed_signal.py``
+   * - Output error against the double model compared with the 16-bit
+       quantization floor
+     - within 5 dB of the floor
+     - ``test_fixed_signal.py``
+   * - Full replay in manual mode with staged paper vectors against the
+       double two-pass aGSI output
+     - 3 LSB peak, SNDR within 0.1 dB
+     - ``test_fixed_top.py``
+   * - Subfilter responses ``G_l`` against the double model
+     - 8 LSB of 2^-18
+     - ``test_fixed_estimator.py``
+   * - Reciprocal of the normalization
+     - 2^-15 relative
+     - ``test_fixed_estimator.py``
+   * - Estimator state after 1,800 blocks at Msigma 7 against the double
+       NLMS on the same samples, both models
+     - 5e-4 per parameter
+     - ``test_fixed_estimator.py``
+   * - Derived terms ``g`` and ``hinv`` read back after a manual commit
+     - 2^-18 and 2^-17
+     - ``test_fixed_top.py``
+
+The unit-level properties below are checked on the model itself.
+
+.. list-table:: Property checks
+   :header-rows: 1
+
+   * - Property
+     - Test
+   * - Reserved spacing of at least 7 after an Msigma change at every residue
+       (7 to 9, 9 to 7, 63 to 7, 7 to 7, 7 to 63, 11 to 13), design review R1
+     - ``test_msigma_change_spacing_every_residue``
+   * - One beat per valid block, in order, at latency 107 with TREADY high
+     - ``test_one_beat_per_valid_block_at_fixed_latency``
+   * - Overflow drop count, resumption flag and return to latency 107 after
+       ``CMD.DISCARD``, design review R5
+     - ``test_backpressure_overflow_and_discard``
+   * - Injected samples reserved exactly once across lead changes and drains
+     - ``test_reserved_lanes_follow_injection_with_lead``
+   * - Commit start, flip, holdoff and ``STATUS`` timing
+     - ``test_commit_timing_and_status``
+   * - Busy skips after an Msigma change, over-range rejection and its TUSER
+       flag, cancellation of updates in flight by a manual load
+     - ``test_fixed_estimator.py``

@@ -1,0 +1,222 @@
+# =============================================================================
+# test_fixed_estimator.py : estimator against the double-precision NLMS
+# =============================================================================
+
+import random
+
+import numpy as np
+import pytest
+
+from dv.model import double_model as dm
+from dv.model import fixed_estimator as fe
+from dv.model.fixed_stimulus import Timeline, param_word, to_codes
+from dv.model.replay import replay
+
+REF_RESET = 0x09800000
+REF_FREQ = 0x34000000
+PASS_HOLD = 272
+REG_CTRL = 0x004
+REG_MSIGMA = 0x008
+REG_REF_FREQ = 0x01C
+REG_CMD = 0x030
+REG_STATUS = 0x034
+COUNTERS = {"rej_ovr": 0x080, "rej_invalid": 0x084, "busy_skip": 0x08C, "clamp": 0x090,
+            "update": 0x0A0}
+CTRL_AUTO = (1 << 3) | (6 << 4)
+
+
+def signed32(value):
+    return value - (1 << 32) if value >> 31 else value
+
+
+class CalibrationRun:
+    """Auto-mode timeline with the reference tone at every reserved instant.
+
+    The plant follows the double model: sub-ADC k sees the tone delayed by
+    phi_k (timing) or through its first-order response (bandwidth), then
+    offset and gain, quantized to 12 bits.
+    """
+
+    def __init__(self, alpha, beta, phi, blocks, model="timing", msigma_changes=None,
+                 ovr_blocks=(), manual_at=None, staged=None):
+        self.alpha, self.beta, self.phi = alpha, beta, phi
+        self.model = model
+        self.blocks = blocks
+        omega = 2 * np.pi * REF_FREQ / 2 ** 32
+        self.omega = omega
+        signal = dm.ten_tone()
+        samples, _ = dm.plant(signal, blocks * 16, alpha, beta, phi, model=model)
+        samples = samples.reshape(blocks, 16)
+
+        # Reserved instants follow Msigma from sample 0 of cycle 0 at lead 0
+        changes = dict(msigma_changes or {})
+        msigma = 7
+        instant = 0
+        last = None
+        self.instants = []
+        phase = 0
+        for block in range(blocks):
+            freq = REF_RESET if block == 0 else REF_FREQ
+            if block in changes and changes[block] != msigma:
+                msigma = changes[block]
+                instant = max(16 * block, last + msigma)
+            while instant < 16 * (block + 1):
+                lane = instant - 16 * block
+                theta = 2 * np.pi * ((phase + lane * freq) % 2 ** 32) / 2 ** 32
+                if model == "timing":
+                    clean = 0.5 * np.cos(theta - omega * phi[lane])
+                else:
+                    response = dm.design_coeffs.bandwidth_response(omega, phi[lane])
+                    clean = 0.5 * np.abs(response) * np.cos(theta + np.angle(response))
+                samples[block, lane] = alpha[lane] + (1 + beta[lane]) * clean
+                self.instants.append((block, lane, theta))
+                last = instant
+                instant += msigma
+            phase = (phase + 16 * freq) % 2 ** 32
+        self.codes = to_codes(samples)
+
+        timeline = Timeline()
+        ctrl = CTRL_AUTO | ((model == "bandwidth") << 2)
+        ovr_set = set(ovr_blocks)
+        for block in range(blocks):
+            if block == 0:
+                timeline.write(REG_REF_FREQ, REF_FREQ)
+            elif block == 1:
+                timeline.write(REG_CTRL, ctrl)
+            elif block + 1 in changes:
+                timeline.write(REG_MSIGMA, changes[block + 1])
+            if manual_at is not None and manual_at - 60 <= block < manual_at - 12:
+                index = block - (manual_at - 60)
+                k, word = divmod(index, 3)
+                timeline.write(0x100 + 16 * k + 4 * word, param_word(staged[word][k]))
+            if manual_at is not None and block == manual_at - 2:
+                timeline.write(REG_CTRL, ctrl | 2)
+            if manual_at is not None and block == manual_at - 1:
+                timeline.write(REG_CMD, 1)
+            ovr = 0x0010 if block in ovr_set else 0
+            timeline.port(codes=self.codes[block], ovr=ovr)
+        self.read_cycle = timeline.cycle - timeline.start
+        for k in range(16):
+            for word in range(3):
+                timeline.read(0x200 + 16 * k + 4 * word)
+                timeline.port(valid=0)
+        for addr in COUNTERS.values():
+            timeline.read(addr)
+            timeline.port(valid=0)
+        self.lines = replay(timeline.text())
+        reads = [signed32(int(line.split()[3], 16)) for line in self.lines if line[0] == "Q"]
+        self.state = np.array(reads[:48]).reshape(16, 3) / 2 ** 22
+        self.counters = dict(zip(COUNTERS, reads[48:]))
+        self.beats = [line.split() for line in self.lines if line[0] == "B"]
+
+    def double_estimate(self, first_block):
+        """Double NLMS over the same quantized samples, from first_block on."""
+        filters = dm.designed_filters(quantized=True)
+        gains = dm.subfilter_gains(filters, self.omega, self.model)
+        gamma = np.zeros((16, 3))
+        for block, lane, theta in self.instants:
+            if block >= first_block:
+                sigma = self.codes[block, lane] / 2048
+                gamma[lane], _ = dm.update(gamma[lane], sigma, gains, 0.5, theta, 1.0,
+                                           0x432 / 2 ** 30)
+        return gamma
+
+
+def paper_case():
+    return dm.PAPER_ALPHA, dm.PAPER_BETA, dm.PAPER_PHI
+
+
+# -----------------------------------------------------------------------------
+# Arithmetic blocks
+# -----------------------------------------------------------------------------
+def test_seed_table_and_reciprocal():
+    assert fe.SEED[0] == 1020 and fe.SEED[127] == 513
+    rng = random.Random(7)
+    worst = 0.0
+    for _ in range(20000):
+        den = rng.randrange(1 << 30, 1 << 36)
+        worst = max(worst, abs(fe.reciprocal(den) * den / 2 ** 52 - 1))
+    assert worst < 2 ** -15
+
+
+@pytest.mark.parametrize("model,index", [("timing", 0), ("bandwidth", 1)])
+@pytest.mark.parametrize("freq", [0x34000000, 0x09800000, 0x60000000])
+def test_subfilter_responses_match_double(model, index, freq):
+    fixed = np.array([complex(real, imag) for real, imag in fe.responses(freq, index)]) / 2 ** 18
+    double = dm.subfilter_gains(dm.designed_filters(quantized=True), 2 * np.pi * freq / 2 ** 32,
+                                model)
+    assert np.abs(fixed - double).max() <= 8 * 2 ** -18
+
+
+# -----------------------------------------------------------------------------
+# Convergence against the double NLMS
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("model", ["timing", "bandwidth"])
+def test_converges_to_double_nlms(model):
+    rng = np.random.default_rng(3)
+    alpha, beta, phi = (rng.uniform(-0.1, 0.1, 16) for _ in range(3))
+    run = CalibrationRun(alpha, beta, phi, 1800, model)
+
+    # Slots are held for 272 cycles by the Farrow pass that the REF_FREQ write
+    # (and in the bandwidth model the CTRL.MODEL write) starts
+    first_block = (2 if model == "bandwidth" else 1) + PASS_HOLD - 2
+    double = run.double_estimate(first_block)
+    assert np.abs(run.state - double).max() <= 5e-4
+    if model == "timing":
+        truth = np.stack([alpha, beta, phi], axis=1)
+        assert ((run.state - truth) ** 2).mean() < 1e-6
+
+    # Every slot after the hold updates once, and nothing is skipped or rejected
+    expected = sum(1 for block, _, _ in run.instants if block >= first_block)
+    assert run.counters["update"] == expected
+    assert run.counters["busy_skip"] == 0 and run.counters["rej_ovr"] == 0
+
+
+def test_busy_skip_after_msigma_change():
+    changes = {400: 63, 401: 9, 500: 11, 509: 7, 600: 13, 601: 7}
+    run = CalibrationRun(*paper_case(), 700, "timing", msigma_changes=changes)
+
+    # A used slot is skipped when its sub-ADC started an update 1 to 6 cycles before
+    started = {}
+    skipped = 0
+    for block, lane, _ in run.instants:
+        t0 = block + 2
+        if t0 < 1 + PASS_HOLD:
+            continue
+        if lane in started and 1 <= t0 - started[lane] <= 6:
+            skipped += 1
+        else:
+            started[lane] = t0
+    assert skipped > 0
+    assert run.counters["busy_skip"] == skipped
+    spacing = np.diff([16 * block + lane for block, lane, _ in run.instants])
+    assert spacing.min() >= 7
+
+
+def test_overrange_rejection_and_flag():
+    ovr_blocks = [500, 501, 650]
+    run = CalibrationRun(*paper_case(), 800, "timing", ovr_blocks=ovr_blocks)
+
+    # Lane 4 over-range rejects its own slot and, with the reset hold of two
+    # blocks, slots of lane 4 up to two blocks later and of lane 5 in the block
+    hold = 2
+    rejected_blocks = set()
+    count = 0
+    for block, lane, _ in run.instants:
+        own = block in ovr_blocks and lane in (4, 5)
+        history = lane == 4 and any(block - back in ovr_blocks for back in range(1, hold + 1))
+        if own or history:
+            count += 1
+            rejected_blocks.add(block)
+    assert count > 0
+    assert run.counters["rej_ovr"] == count
+    flagged = {int(beat[1], 16) - 2 - 107 for beat in run.beats if (int(beat[3], 16) >> 34) & 1}
+    assert flagged == rejected_blocks
+
+
+def test_manual_load_cancels_updates_in_flight():
+    staged = [np.linspace(-0.2, 0.2, 16), np.linspace(0.1, -0.1, 16), np.full(16, 0.3)]
+    run = CalibrationRun(*paper_case(), 500, "timing", manual_at=420, staged=staged)
+    expected = np.array([[param_word(staged[0][k]), param_word(staged[1][k]),
+                          min(param_word(staged[2][k]), 419430)] for k in range(16)])
+    assert (np.round(run.state * 2 ** 22).astype(int) == expected).all()

@@ -1,0 +1,55 @@
+// =============================================================================
+// mk_regs_sva.sv : APB4 response and command pulse checks
+// =============================================================================
+
+module mk_regs_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_apb_psel,
+    input logic        s_apb_penable,
+    input logic        s_apb_pwrite,
+    input logic        s_apb_pready,
+    input logic        s_apb_pslverr,
+    input logic [31:0] s_apb_prdata,
+    input logic        cmd_commit,
+    input logic        cmd_discard,
+    input logic        cmd_ovr_clear,
+    input logic        irq
+);
+
+  logic access;
+  assign access = s_apb_psel && s_apb_penable;
+
+  // No wait state out of reset
+  a_ready :
+  assert property (@(posedge clk) rst_n |-> s_apb_pready);
+
+  // Error and read data only in an access phase
+  a_error_access :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> access);
+
+  a_rdata_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (s_apb_prdata != 32'd0) |-> access && !s_apb_pwrite);
+
+  // Command pulses last one cycle and follow a write access
+  a_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_commit |=> !cmd_commit);
+
+  a_discard_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_discard |=> !cmd_discard);
+
+  a_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ovr_clear |=> !cmd_ovr_clear);
+
+  a_commit_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_commit |-> $past(
+      access && s_apb_pwrite && !s_apb_pslverr
+  ));
+
+  // Quiet ports in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready && !irq);
+
+endmodule
+
+bind mk_regs mk_regs_sva u_mk_regs_sva (.*);

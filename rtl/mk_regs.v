@@ -1,0 +1,747 @@
+// =============================================================================
+// mk_regs.v : APB4 register file, counters and interrupt
+// =============================================================================
+
+module mk_regs (
+    clk,
+    rst_n,
+    s_apb_psel,
+    s_apb_penable,
+    s_apb_pwrite,
+    s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_pstrb,
+    s_apb_pprot,
+    s_apb_pready,
+    s_apb_prdata,
+    s_apb_pslverr,
+    irq,
+    cfg_mode,
+    cfg_model,
+    cfg_form,
+    cfg_iter,
+    cfg_est_lms,
+    cfg_cm_remove,
+    cfg_msigma,
+    cfg_lead,
+    cfg_lane_delay,
+    cfg_mu,
+    cfg_zeta,
+    cfg_ref_freq,
+    cfg_ref_amp,
+    cfg_trim_phase,
+    cfg_trim_amp,
+    cfg_commit_interval,
+    cfg_guard_ctrl,
+    cfg_outlier_mult,
+    cfg_outlier_floor,
+    cfg_outlier_ceil,
+    cfg_acq_exit,
+    cfg_oob_thresh,
+    cfg_wdog_mult,
+    cfg_wdog_window,
+    cfg_reject_restart,
+    cfg_stage_alpha,
+    cfg_stage_beta,
+    cfg_stage_phi,
+    cmd_commit,
+    cmd_discard,
+    cmd_ovr_clear,
+    bank_active,
+    bank_model,
+    commit_pending,
+    est_busy,
+    guard_acquire,
+    lead_draining,
+    fifo_level,
+    ovr_sticky,
+    inc_rej_ovr,
+    inc_rej_invalid,
+    inc_rej_outlier,
+    inc_busy_skip,
+    inc_clamp,
+    inc_update,
+    inc_freeze,
+    inc_oob,
+    inc_commit,
+    overflow_inc,
+    est_alpha,
+    est_beta,
+    est_phi,
+    bank_a_alpha,
+    bank_a_beta,
+    bank_a_phi,
+    bank_a_g,
+    bank_a_o,
+    bank_a_hinv,
+    bank_a_hp1,
+    bank_a_hp2,
+    bank_a_hp3,
+    bank_b_alpha,
+    bank_b_beta,
+    bank_b_phi,
+    bank_b_g,
+    bank_b_o,
+    bank_b_hinv,
+    bank_b_hp1,
+    bank_b_hp2,
+    bank_b_hp3
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "mk_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  // ---------------------------------------------------------------------------
+  // Local widths
+  // ---------------------------------------------------------------------------
+  localparam integer DATA_W = 32;
+  localparam integer WORD_W = ADDR_W - 2;
+  localparam integer CTRL_W = 9;
+  localparam integer FIELD6_W = 6;
+  localparam integer MU_W = 18;
+  localparam integer ZETA_W = 24;
+  localparam integer AMP_W = 12;
+  localparam integer TRIM_AMP_W = 18;
+  localparam integer INTERVAL_W = 20;
+  localparam integer GUARD_CTRL_W = 4;
+  localparam integer CNT_W = 32;
+  localparam integer CNT_NUM = 10;
+  localparam integer INC_W = FIFO_LEVEL_W;
+  localparam integer STATUS_W = 6;
+
+  // Counter slots, in register order
+  localparam integer CNT_REJ_OVR = 0;
+  localparam integer CNT_REJ_INVALID = 1;
+  localparam integer CNT_REJ_OUTLIER = 2;
+  localparam integer CNT_BUSY_SKIP = 3;
+  localparam integer CNT_CLAMP = 4;
+  localparam integer CNT_FREEZE = 5;
+  localparam integer CNT_OVERFLOW = 6;
+  localparam integer CNT_OOB = 7;
+  localparam integer CNT_UPDATE = 8;
+  localparam integer CNT_COMMIT = 9;
+
+  // Region bases as word indices
+  localparam [WORD_W-1:0] WORD_CNT_BASE = REG_CNT_REJ_OVR[ADDR_W-1:2];
+  localparam [WORD_W-1:0] WORD_CNT_LAST = REG_CNT_COMMIT[ADDR_W-1:2];
+  localparam [3:0] REGION_STAGE = 4'h1;
+  localparam [3:0] REGION_LIVE = 4'h2;
+  localparam [3:0] REGION_BANK_A = 4'h3;
+  localparam [3:0] REGION_BANK_B = 4'h4;
+  localparam [3:0] REGION_DERIVED = 4'h5;
+  localparam [1:0] FIELD_ALPHA = 2'd0;
+  localparam [1:0] FIELD_BETA = 2'd1;
+  localparam [1:0] FIELD_PHI = 2'd2;
+  localparam [1:0] FIELD_LAST = 2'd3;
+
+  localparam [DATA_W-1:0] CTRL_RESET = 32'h0000_0168;
+  localparam [DATA_W-1:0] MSIGMA_RESET = 32'h0000_0007;
+  localparam [DATA_W-1:0] MU_RESET = 32'h0001_0000;
+  localparam [DATA_W-1:0] ZETA_RESET = 32'h0000_0432;
+  localparam [DATA_W-1:0] REF_FREQ_RESET = 32'h0980_0000;
+  localparam [DATA_W-1:0] REF_AMP_RESET = 32'h0000_0400;
+  localparam [DATA_W-1:0] TRIM_AMP_RESET = 32'h0000_8000;
+  localparam [DATA_W-1:0] INTERVAL_RESET = 32'h0000_0400;
+  localparam [DATA_W-1:0] GUARD_CTRL_RESET = 32'h0000_0002;
+  localparam [DATA_W-1:0] LATENCY_VALUE = LAT_TOTAL;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_apb_psel;
+  input wire s_apb_penable;
+  input wire s_apb_pwrite;
+  input wire [ADDR_W-1:0] s_apb_paddr;
+  input wire [DATA_W-1:0] s_apb_pwdata;
+  input wire [3:0] s_apb_pstrb;
+  input wire [2:0] s_apb_pprot;
+  output wire s_apb_pready;
+  output wire [DATA_W-1:0] s_apb_prdata;
+  output wire s_apb_pslverr;
+  output wire irq;
+
+  output wire [1:0] cfg_mode;
+  output wire cfg_model;
+  output wire cfg_form;
+  output wire [TAG_ITER_W-1:0] cfg_iter;
+  output wire cfg_est_lms;
+  output wire cfg_cm_remove;
+  output wire [FIELD6_W-1:0] cfg_msigma;
+  output wire [FIELD6_W-1:0] cfg_lead;
+  output wire [DATA_W-1:0] cfg_lane_delay;
+  output wire [MU_W-1:0] cfg_mu;
+  output wire [ZETA_W-1:0] cfg_zeta;
+  output wire [PHASE_W-1:0] cfg_ref_freq;
+  output wire [AMP_W-1:0] cfg_ref_amp;
+  output wire [PHASE_W-1:0] cfg_trim_phase;
+  output wire [TRIM_AMP_W-1:0] cfg_trim_amp;
+  output wire [INTERVAL_W-1:0] cfg_commit_interval;
+  output wire [DATA_W-1:0] cfg_guard_ctrl;
+  output wire [DATA_W-1:0] cfg_outlier_mult;
+  output wire [DATA_W-1:0] cfg_outlier_floor;
+  output wire [DATA_W-1:0] cfg_outlier_ceil;
+  output wire [DATA_W-1:0] cfg_acq_exit;
+  output wire [DATA_W-1:0] cfg_oob_thresh;
+  output wire [DATA_W-1:0] cfg_wdog_mult;
+  output wire [DATA_W-1:0] cfg_wdog_window;
+  output wire [DATA_W-1:0] cfg_reject_restart;
+  output wire [LANES*PAR_W-1:0] cfg_stage_alpha;
+  output wire [LANES*PAR_W-1:0] cfg_stage_beta;
+  output wire [LANES*PAR_W-1:0] cfg_stage_phi;
+  output wire cmd_commit;
+  output wire cmd_discard;
+  output wire cmd_ovr_clear;
+
+  input wire bank_active;
+  input wire bank_model;
+  input wire commit_pending;
+  input wire est_busy;
+  input wire guard_acquire;
+  input wire lead_draining;
+  input wire [FIFO_LEVEL_W-1:0] fifo_level;
+  input wire [LANES-1:0] ovr_sticky;
+
+  input wire [1:0] inc_rej_ovr;
+  input wire [1:0] inc_rej_invalid;
+  input wire [1:0] inc_rej_outlier;
+  input wire [1:0] inc_busy_skip;
+  input wire [1:0] inc_clamp;
+  input wire [1:0] inc_update;
+  input wire inc_freeze;
+  input wire inc_oob;
+  input wire inc_commit;
+  input wire [FIFO_LEVEL_W-1:0] overflow_inc;
+
+  input wire [LANES*PAR_W-1:0] est_alpha;
+  input wire [LANES*PAR_W-1:0] est_beta;
+  input wire [LANES*PAR_W-1:0] est_phi;
+  input wire [LANES*PAR_W-1:0] bank_a_alpha;
+  input wire [LANES*PAR_W-1:0] bank_a_beta;
+  input wire [LANES*PAR_W-1:0] bank_a_phi;
+  input wire [LANES*G_W-1:0] bank_a_g;
+  input wire [LANES*O_W-1:0] bank_a_o;
+  input wire [LANES*HINV_W-1:0] bank_a_hinv;
+  input wire [LANES*HP1_W-1:0] bank_a_hp1;
+  input wire [LANES*HP2_W-1:0] bank_a_hp2;
+  input wire [LANES*HP3_W-1:0] bank_a_hp3;
+  input wire [LANES*PAR_W-1:0] bank_b_alpha;
+  input wire [LANES*PAR_W-1:0] bank_b_beta;
+  input wire [LANES*PAR_W-1:0] bank_b_phi;
+  input wire [LANES*G_W-1:0] bank_b_g;
+  input wire [LANES*O_W-1:0] bank_b_o;
+  input wire [LANES*HINV_W-1:0] bank_b_hinv;
+  input wire [LANES*HP1_W-1:0] bank_b_hp1;
+  input wire [LANES*HP2_W-1:0] bank_b_hp2;
+  input wire [LANES*HP3_W-1:0] bank_b_hp3;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function [DATA_W-1:0] merge_bytes;
+    input [DATA_W-1:0] current;
+    input [DATA_W-1:0] data;
+    input [3:0] strobe;
+    integer byte_index;
+    begin
+      merge_bytes = current;
+      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
+        merge_bytes[byte_index*8+:8] = strobe[byte_index] ? data[byte_index*8+:8]
+                                                         : current[byte_index*8+:8];
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Access decode
+  // ---------------------------------------------------------------------------
+  wire              access;
+  wire              write_access;
+  wire [WORD_W-1:0] word;
+  wire [       3:0] region;
+  wire [       3:0] lane;
+  wire [       1:0] field;
+
+  assign access       = s_apb_psel && s_apb_penable;
+  assign write_access = access && s_apb_pwrite;
+  assign word         = s_apb_paddr[ADDR_W-1:2];
+  assign region       = s_apb_paddr[ADDR_W-1:8];
+  assign lane         = s_apb_paddr[7:4];
+  assign field        = s_apb_paddr[3:2];
+
+  // Protection type and byte offset have no meaning inside the block
+  // verilator lint_off UNUSEDSIGNAL
+  wire [4:0] unused_apb;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_apb = {s_apb_pprot, s_apb_paddr[1:0]};
+
+  // ---------------------------------------------------------------------------
+  // Register storage
+  // ---------------------------------------------------------------------------
+  reg  [      CTRL_W-1:0] ctrl_reg;
+  reg  [    FIELD6_W-1:0] msigma_reg;
+  reg  [    FIELD6_W-1:0] lead_reg;
+  reg  [      DATA_W-1:0] lane_delay_reg;
+  reg  [        MU_W-1:0] mu_reg;
+  reg  [      ZETA_W-1:0] zeta_reg;
+  reg  [     PHASE_W-1:0] ref_freq_reg;
+  reg  [       AMP_W-1:0] ref_amp_reg;
+  reg  [     PHASE_W-1:0] trim_phase_reg;
+  reg  [  TRIM_AMP_W-1:0] trim_amp_reg;
+  reg  [  INTERVAL_W-1:0] interval_reg;
+  reg  [       IRQ_W-1:0] irq_status_reg;
+  reg  [       IRQ_W-1:0] irq_enable_reg;
+  reg  [GUARD_CTRL_W-1:0] guard_ctrl_reg;
+  reg  [      DATA_W-1:0] outlier_mult_reg;
+  reg  [      DATA_W-1:0] outlier_floor_reg;
+  reg  [      DATA_W-1:0] outlier_ceil_reg;
+  reg  [      DATA_W-1:0] acq_exit_reg;
+  reg  [      DATA_W-1:0] oob_thresh_reg;
+  reg  [      DATA_W-1:0] wdog_mult_reg;
+  reg  [      DATA_W-1:0] wdog_window_reg;
+  reg  [      DATA_W-1:0] reject_restart_reg;
+  reg  [ LANES*PAR_W-1:0] stage_alpha_reg;
+  reg  [ LANES*PAR_W-1:0] stage_beta_reg;
+  reg  [ LANES*PAR_W-1:0] stage_phi_reg;
+  reg                     cmd_commit_reg;
+  reg                     cmd_discard_reg;
+  reg                     cmd_cnt_clear_reg;
+  reg                     cmd_ovr_clear_reg;
+  reg  [       CNT_W-1:0] count_reg          [0:CNT_NUM-1];
+
+  // ---------------------------------------------------------------------------
+  // Lane fields, sign-extended
+  // ---------------------------------------------------------------------------
+  wire [      DATA_W-1:0] stage_alpha_lane;
+  wire [      DATA_W-1:0] stage_beta_lane;
+  wire [      DATA_W-1:0] stage_phi_lane;
+  wire [      DATA_W-1:0] live_alpha_lane;
+  wire [      DATA_W-1:0] live_beta_lane;
+  wire [      DATA_W-1:0] live_phi_lane;
+  wire [      DATA_W-1:0] bank_a_alpha_lane;
+  wire [      DATA_W-1:0] bank_a_beta_lane;
+  wire [      DATA_W-1:0] bank_a_phi_lane;
+  wire [      DATA_W-1:0] bank_b_alpha_lane;
+  wire [      DATA_W-1:0] bank_b_beta_lane;
+  wire [      DATA_W-1:0] bank_b_phi_lane;
+  wire [      DATA_W-1:0] bank_a_g_lane;
+  wire [      DATA_W-1:0] bank_b_g_lane;
+
+  assign stage_alpha_lane = {
+    {(DATA_W - PAR_W) {stage_alpha_reg[lane*PAR_W+PAR_W-1]}}, stage_alpha_reg[lane*PAR_W+:PAR_W]
+  };
+  assign stage_beta_lane = {
+    {(DATA_W - PAR_W) {stage_beta_reg[lane*PAR_W+PAR_W-1]}}, stage_beta_reg[lane*PAR_W+:PAR_W]
+  };
+  assign stage_phi_lane = {
+    {(DATA_W - PAR_W) {stage_phi_reg[lane*PAR_W+PAR_W-1]}}, stage_phi_reg[lane*PAR_W+:PAR_W]
+  };
+  assign live_alpha_lane = {
+    {(DATA_W - PAR_W) {est_alpha[lane*PAR_W+PAR_W-1]}}, est_alpha[lane*PAR_W+:PAR_W]
+  };
+  assign live_beta_lane = {
+    {(DATA_W - PAR_W) {est_beta[lane*PAR_W+PAR_W-1]}}, est_beta[lane*PAR_W+:PAR_W]
+  };
+  assign live_phi_lane = {
+    {(DATA_W - PAR_W) {est_phi[lane*PAR_W+PAR_W-1]}}, est_phi[lane*PAR_W+:PAR_W]
+  };
+  assign bank_a_alpha_lane = {
+    {(DATA_W - PAR_W) {bank_a_alpha[lane*PAR_W+PAR_W-1]}}, bank_a_alpha[lane*PAR_W+:PAR_W]
+  };
+  assign bank_a_beta_lane = {
+    {(DATA_W - PAR_W) {bank_a_beta[lane*PAR_W+PAR_W-1]}}, bank_a_beta[lane*PAR_W+:PAR_W]
+  };
+  assign bank_a_phi_lane = {
+    {(DATA_W - PAR_W) {bank_a_phi[lane*PAR_W+PAR_W-1]}}, bank_a_phi[lane*PAR_W+:PAR_W]
+  };
+  assign bank_b_alpha_lane = {
+    {(DATA_W - PAR_W) {bank_b_alpha[lane*PAR_W+PAR_W-1]}}, bank_b_alpha[lane*PAR_W+:PAR_W]
+  };
+  assign bank_b_beta_lane = {
+    {(DATA_W - PAR_W) {bank_b_beta[lane*PAR_W+PAR_W-1]}}, bank_b_beta[lane*PAR_W+:PAR_W]
+  };
+  assign bank_b_phi_lane = {
+    {(DATA_W - PAR_W) {bank_b_phi[lane*PAR_W+PAR_W-1]}}, bank_b_phi[lane*PAR_W+:PAR_W]
+  };
+  assign bank_a_g_lane = {{(DATA_W - G_W) {bank_a_g[lane*G_W+G_W-1]}}, bank_a_g[lane*G_W+:G_W]};
+  assign bank_b_g_lane = {{(DATA_W - G_W) {bank_b_g[lane*G_W+G_W-1]}}, bank_b_g[lane*G_W+:G_W]};
+
+  // ---------------------------------------------------------------------------
+  // Derived terms of the active bank
+  // ---------------------------------------------------------------------------
+  reg [DATA_W-1:0] derived_word;
+  wire [O_W-1:0] derived_o;
+  wire [HINV_W-1:0] derived_hinv;
+  wire [HP1_W-1:0] derived_hp1;
+  wire [HP2_W-1:0] derived_hp2;
+  wire [HP3_W-1:0] derived_hp3;
+
+  assign derived_o = bank_active ? bank_b_o[lane*O_W+:O_W] : bank_a_o[lane*O_W+:O_W];
+  assign derived_hinv = bank_active ? bank_b_hinv[lane*HINV_W+:HINV_W]
+                                    : bank_a_hinv[lane*HINV_W+:HINV_W];
+  assign derived_hp1 = bank_active ? bank_b_hp1[lane*HP1_W+:HP1_W] : bank_a_hp1[lane*HP1_W+:HP1_W];
+  assign derived_hp2 = bank_active ? bank_b_hp2[lane*HP2_W+:HP2_W] : bank_a_hp2[lane*HP2_W+:HP2_W];
+  assign derived_hp3 = bank_active ? bank_b_hp3[lane*HP3_W+:HP3_W] : bank_a_hp3[lane*HP3_W+:HP3_W];
+
+  always @(*) begin
+    case (field)
+      2'd0:    derived_word = {{(DATA_W - O_W) {derived_o[O_W-1]}}, derived_o};
+      2'd1:    derived_word = {{(DATA_W - HINV_W) {derived_hinv[HINV_W-1]}}, derived_hinv};
+      2'd2:    derived_word = {{(DATA_W - HP1_W) {derived_hp1[HP1_W-1]}}, derived_hp1};
+      default: derived_word = {derived_hp3[HP3_W-1], derived_hp3, derived_hp2};
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read mux and error decode
+  // ---------------------------------------------------------------------------
+  reg  [DATA_W-1:0] read_data;
+  reg               mapped;
+  reg               read_only;
+
+  wire [       5:0] status_bits;
+  wire [       3:0] count_index;
+
+  assign status_bits = {
+    bank_model, lead_draining, guard_acquire, est_busy, commit_pending, bank_active
+  };
+  assign count_index = word[3:0] - WORD_CNT_BASE[3:0];
+
+  always @(*) begin
+    read_data = {DATA_W{1'b0}};
+    mapped    = 1'b1;
+    read_only = 1'b0;
+
+    case (s_apb_paddr[ADDR_W-1:2])
+      REG_ID[ADDR_W-1:2]: begin
+        read_data = ID_VALUE;
+        read_only = 1'b1;
+      end
+      REG_CTRL[ADDR_W-1:2]:            read_data[CTRL_W-1:0] = ctrl_reg;
+      REG_MSIGMA[ADDR_W-1:2]:          read_data[FIELD6_W-1:0] = msigma_reg;
+      REG_LEAD[ADDR_W-1:2]:            read_data[FIELD6_W-1:0] = lead_reg;
+      REG_LANE_DELAY[ADDR_W-1:2]:      read_data = lane_delay_reg;
+      REG_MU[ADDR_W-1:2]:              read_data[MU_W-1:0] = mu_reg;
+      REG_ZETA[ADDR_W-1:2]:            read_data[ZETA_W-1:0] = zeta_reg;
+      REG_REF_FREQ[ADDR_W-1:2]:        read_data = ref_freq_reg;
+      REG_REF_AMP[ADDR_W-1:2]:         read_data[AMP_W-1:0] = ref_amp_reg;
+      REG_TRIM_PHASE[ADDR_W-1:2]:      read_data = trim_phase_reg;
+      REG_TRIM_AMP[ADDR_W-1:2]:        read_data[TRIM_AMP_W-1:0] = trim_amp_reg;
+      REG_COMMIT_INTERVAL[ADDR_W-1:2]: read_data[INTERVAL_W-1:0] = interval_reg;
+      REG_CMD[ADDR_W-1:2]:             read_data = {DATA_W{1'b0}};
+      REG_STATUS[ADDR_W-1:2]: begin
+        read_data[STATUS_W-1:0] = status_bits;
+        read_only = 1'b1;
+      end
+      REG_FIFO_LEVEL[ADDR_W-1:2]: begin
+        read_data[FIFO_LEVEL_W-1:0] = fifo_level;
+        read_only = 1'b1;
+      end
+      REG_LATENCY[ADDR_W-1:2]: begin
+        read_data = LATENCY_VALUE;
+        read_only = 1'b1;
+      end
+      REG_IRQ_STATUS[ADDR_W-1:2]:      read_data[IRQ_W-1:0] = irq_status_reg;
+      REG_IRQ_ENABLE[ADDR_W-1:2]:      read_data[IRQ_W-1:0] = irq_enable_reg;
+      REG_OVR_STATUS[ADDR_W-1:2]: begin
+        read_data[LANES-1:0] = ovr_sticky;
+        read_only = 1'b1;
+      end
+      REG_GUARD_CTRL[ADDR_W-1:2]:      read_data[GUARD_CTRL_W-1:0] = guard_ctrl_reg;
+      REG_OUTLIER_MULT[ADDR_W-1:2]:    read_data = outlier_mult_reg;
+      REG_OUTLIER_FLOOR[ADDR_W-1:2]:   read_data = outlier_floor_reg;
+      REG_OUTLIER_CEIL[ADDR_W-1:2]:    read_data = outlier_ceil_reg;
+      REG_ACQ_EXIT[ADDR_W-1:2]:        read_data = acq_exit_reg;
+      REG_OOB_THRESH[ADDR_W-1:2]:      read_data = oob_thresh_reg;
+      REG_WDOG_MULT[ADDR_W-1:2]:       read_data = wdog_mult_reg;
+      REG_WDOG_WINDOW[ADDR_W-1:2]:     read_data = wdog_window_reg;
+      REG_REJECT_RESTART[ADDR_W-1:2]:  read_data = reject_restart_reg;
+      default: begin
+        mapped = 1'b0;
+      end
+    endcase
+
+    // Counters
+    if (word >= WORD_CNT_BASE && word <= WORD_CNT_LAST) begin
+      mapped    = 1'b1;
+      read_only = 1'b1;
+      read_data = count_reg[count_index];
+    end
+
+    // Per sub-ADC regions
+    case (region)
+      REGION_STAGE: begin
+        mapped = (field != FIELD_LAST);
+        case (field)
+          FIELD_ALPHA: read_data = stage_alpha_lane;
+          FIELD_BETA:  read_data = stage_beta_lane;
+          FIELD_PHI:   read_data = stage_phi_lane;
+          default:     read_data = {DATA_W{1'b0}};
+        endcase
+      end
+      REGION_LIVE: begin
+        mapped    = (field != FIELD_LAST);
+        read_only = 1'b1;
+        case (field)
+          FIELD_ALPHA: read_data = live_alpha_lane;
+          FIELD_BETA:  read_data = live_beta_lane;
+          FIELD_PHI:   read_data = live_phi_lane;
+          default:     read_data = {DATA_W{1'b0}};
+        endcase
+      end
+      REGION_BANK_A: begin
+        mapped    = 1'b1;
+        read_only = 1'b1;
+        case (field)
+          FIELD_ALPHA: read_data = bank_a_alpha_lane;
+          FIELD_BETA:  read_data = bank_a_beta_lane;
+          FIELD_PHI:   read_data = bank_a_phi_lane;
+          default:     read_data = bank_a_g_lane;
+        endcase
+      end
+      REGION_BANK_B: begin
+        mapped    = 1'b1;
+        read_only = 1'b1;
+        case (field)
+          FIELD_ALPHA: read_data = bank_b_alpha_lane;
+          FIELD_BETA:  read_data = bank_b_beta_lane;
+          FIELD_PHI:   read_data = bank_b_phi_lane;
+          default:     read_data = bank_b_g_lane;
+        endcase
+      end
+      REGION_DERIVED: begin
+        mapped    = 1'b1;
+        read_only = 1'b1;
+        read_data = derived_word;
+      end
+      default: begin
+      end
+    endcase
+
+    if (!mapped) begin
+      read_data = {DATA_W{1'b0}};
+    end
+  end
+
+  // Write data: stored bytes for RW registers, zero bytes for W1C and CMD
+  wire [DATA_W-1:0] written;
+  wire [ IRQ_W-1:0] written_ones;
+  wire              msigma_bad;
+
+  assign written = merge_bytes(read_data, s_apb_pwdata, s_apb_pstrb);
+  assign written_ones = s_apb_pwdata[IRQ_W-1:0] & {IRQ_W{s_apb_pstrb[0]}};
+  assign msigma_bad   = (word == REG_MSIGMA[ADDR_W-1:2]) &&
+                        !(written[0] && written >= 32'd7 && written <= 32'd63);
+
+  wire error;
+  wire write_enable;
+
+  assign error         = access && (!mapped || (s_apb_pwrite && (read_only || msigma_bad)));
+  assign write_enable  = write_access && !error;
+
+  assign s_apb_pready  = rst_n;
+  assign s_apb_pslverr = error;
+  assign s_apb_prdata  = (access && !s_apb_pwrite) ? read_data : {DATA_W{1'b0}};
+
+  // ---------------------------------------------------------------------------
+  // Writes
+  // ---------------------------------------------------------------------------
+  function write_to;
+    input [WORD_W-1:0] target;
+    begin
+      write_to = write_enable && (word == target);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_reg           <= CTRL_RESET[CTRL_W-1:0];
+      msigma_reg         <= MSIGMA_RESET[FIELD6_W-1:0];
+      lead_reg           <= {FIELD6_W{1'b0}};
+      lane_delay_reg     <= {DATA_W{1'b0}};
+      mu_reg             <= MU_RESET[MU_W-1:0];
+      zeta_reg           <= ZETA_RESET[ZETA_W-1:0];
+      ref_freq_reg       <= REF_FREQ_RESET;
+      ref_amp_reg        <= REF_AMP_RESET[AMP_W-1:0];
+      trim_phase_reg     <= {PHASE_W{1'b0}};
+      trim_amp_reg       <= TRIM_AMP_RESET[TRIM_AMP_W-1:0];
+      interval_reg       <= INTERVAL_RESET[INTERVAL_W-1:0];
+      irq_enable_reg     <= {IRQ_W{1'b0}};
+      guard_ctrl_reg     <= GUARD_CTRL_RESET[GUARD_CTRL_W-1:0];
+      outlier_mult_reg   <= {DATA_W{1'b0}};
+      outlier_floor_reg  <= {DATA_W{1'b0}};
+      outlier_ceil_reg   <= {DATA_W{1'b0}};
+      acq_exit_reg       <= {DATA_W{1'b0}};
+      oob_thresh_reg     <= {DATA_W{1'b0}};
+      wdog_mult_reg      <= {DATA_W{1'b0}};
+      wdog_window_reg    <= {DATA_W{1'b0}};
+      reject_restart_reg <= {DATA_W{1'b0}};
+    end else begin
+      if (write_to(REG_CTRL[ADDR_W-1:2])) ctrl_reg <= written[CTRL_W-1:0];
+      if (write_to(REG_MSIGMA[ADDR_W-1:2])) msigma_reg <= written[FIELD6_W-1:0];
+      if (write_to(REG_LEAD[ADDR_W-1:2])) lead_reg <= written[FIELD6_W-1:0];
+      if (write_to(REG_LANE_DELAY[ADDR_W-1:2])) lane_delay_reg <= written;
+      if (write_to(REG_MU[ADDR_W-1:2])) mu_reg <= written[MU_W-1:0];
+      if (write_to(REG_ZETA[ADDR_W-1:2])) zeta_reg <= written[ZETA_W-1:0];
+      if (write_to(REG_REF_FREQ[ADDR_W-1:2])) ref_freq_reg <= written;
+      if (write_to(REG_REF_AMP[ADDR_W-1:2])) ref_amp_reg <= written[AMP_W-1:0];
+      if (write_to(REG_TRIM_PHASE[ADDR_W-1:2])) trim_phase_reg <= written;
+      if (write_to(REG_TRIM_AMP[ADDR_W-1:2])) trim_amp_reg <= written[TRIM_AMP_W-1:0];
+      if (write_to(REG_COMMIT_INTERVAL[ADDR_W-1:2])) interval_reg <= written[INTERVAL_W-1:0];
+      if (write_to(REG_IRQ_ENABLE[ADDR_W-1:2])) irq_enable_reg <= written[IRQ_W-1:0];
+      if (write_to(REG_GUARD_CTRL[ADDR_W-1:2])) guard_ctrl_reg <= written[GUARD_CTRL_W-1:0];
+      if (write_to(REG_OUTLIER_MULT[ADDR_W-1:2])) outlier_mult_reg <= written;
+      if (write_to(REG_OUTLIER_FLOOR[ADDR_W-1:2])) outlier_floor_reg <= written;
+      if (write_to(REG_OUTLIER_CEIL[ADDR_W-1:2])) outlier_ceil_reg <= written;
+      if (write_to(REG_ACQ_EXIT[ADDR_W-1:2])) acq_exit_reg <= written;
+      if (write_to(REG_OOB_THRESH[ADDR_W-1:2])) oob_thresh_reg <= written;
+      if (write_to(REG_WDOG_MULT[ADDR_W-1:2])) wdog_mult_reg <= written;
+      if (write_to(REG_WDOG_WINDOW[ADDR_W-1:2])) wdog_window_reg <= written;
+      if (write_to(REG_REJECT_RESTART[ADDR_W-1:2])) reject_restart_reg <= written;
+    end
+  end
+
+  // Staging registers
+  wire write_stage;
+  assign write_stage = write_enable && (region == REGION_STAGE);
+
+  genvar index;
+  generate
+    for (index = 0; index < LANES; index = index + 1) begin : g_stage
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          stage_alpha_reg[index*PAR_W+:PAR_W] <= {PAR_W{1'b0}};
+          stage_beta_reg[index*PAR_W+:PAR_W]  <= {PAR_W{1'b0}};
+          stage_phi_reg[index*PAR_W+:PAR_W]   <= {PAR_W{1'b0}};
+        end else if (write_stage && lane == index) begin
+          if (field == FIELD_ALPHA) stage_alpha_reg[index*PAR_W+:PAR_W] <= written[PAR_W-1:0];
+          if (field == FIELD_BETA) stage_beta_reg[index*PAR_W+:PAR_W] <= written[PAR_W-1:0];
+          if (field == FIELD_PHI) stage_phi_reg[index*PAR_W+:PAR_W] <= written[PAR_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  wire [3:0] command;
+  assign command = write_to(REG_CMD[ADDR_W-1:2]) ? written_ones[3:0] : 4'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_commit_reg    <= 1'b0;
+      cmd_discard_reg   <= 1'b0;
+      cmd_cnt_clear_reg <= 1'b0;
+      cmd_ovr_clear_reg <= 1'b0;
+    end else begin
+      cmd_commit_reg    <= command[CMD_COMMIT];
+      cmd_discard_reg   <= command[CMD_DISCARD];
+      cmd_cnt_clear_reg <= command[CMD_CNT_CLEAR];
+      cmd_ovr_clear_reg <= command[CMD_OVR_CLEAR];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event counters
+  // ---------------------------------------------------------------------------
+  wire [INC_W-1:0] increment[0:CNT_NUM-1];
+
+  assign increment[CNT_REJ_OVR]     = {{(INC_W - 2) {1'b0}}, inc_rej_ovr};
+  assign increment[CNT_REJ_INVALID] = {{(INC_W - 2) {1'b0}}, inc_rej_invalid};
+  assign increment[CNT_REJ_OUTLIER] = {{(INC_W - 2) {1'b0}}, inc_rej_outlier};
+  assign increment[CNT_BUSY_SKIP]   = {{(INC_W - 2) {1'b0}}, inc_busy_skip};
+  assign increment[CNT_CLAMP]       = {{(INC_W - 2) {1'b0}}, inc_clamp};
+  assign increment[CNT_FREEZE]      = {{(INC_W - 1) {1'b0}}, inc_freeze};
+  assign increment[CNT_OVERFLOW]    = overflow_inc;
+  assign increment[CNT_OOB]         = {{(INC_W - 1) {1'b0}}, inc_oob};
+  assign increment[CNT_UPDATE]      = {{(INC_W - 2) {1'b0}}, inc_update};
+  assign increment[CNT_COMMIT]      = {{(INC_W - 1) {1'b0}}, inc_commit};
+
+  generate
+    for (index = 0; index < CNT_NUM; index = index + 1) begin : g_count
+      wire [CNT_W:0] sum;
+      assign sum = {1'b0, count_reg[index]} + {{(CNT_W + 1 - INC_W) {1'b0}}, increment[index]};
+
+      // A clear keeps the increment of its own cycle, so no event is lost
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          count_reg[index] <= {CNT_W{1'b0}};
+        end else if (cmd_cnt_clear_reg) begin
+          count_reg[index] <= {{(CNT_W - INC_W) {1'b0}}, increment[index]};
+        end else if (sum[CNT_W]) begin
+          count_reg[index] <= {CNT_W{1'b1}};
+        end else begin
+          count_reg[index] <= sum[CNT_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Interrupt
+  // ---------------------------------------------------------------------------
+  wire [IRQ_W-1:0] irq_set;
+  wire [IRQ_W-1:0] irq_clear;
+
+  assign irq_set[IRQ_OVERFLOW] = (overflow_inc != {FIFO_LEVEL_W{1'b0}});
+  assign irq_set[IRQ_REJECT]    = (inc_rej_ovr != 2'd0) || (inc_rej_invalid != 2'd0) ||
+                                  (inc_rej_outlier != 2'd0);
+  assign irq_set[IRQ_CLAMP] = (inc_clamp != 2'd0);
+  assign irq_set[IRQ_COMMIT] = inc_commit;
+  assign irq_set[IRQ_OOB] = inc_oob;
+  assign irq_set[IRQ_ROLLBACK] = inc_freeze;
+  assign irq_set[IRQ_BUSY_SKIP] = (inc_busy_skip != 2'd0);
+
+  assign irq_clear = write_to(REG_IRQ_STATUS[ADDR_W-1:2]) ? written_ones[IRQ_W-1:0] : {IRQ_W{1'b0}};
+
+  // A bit set in the cycle it is written 1 stays set
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg <= {IRQ_W{1'b0}};
+    end else begin
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
+    end
+  end
+
+  assign irq                 = rst_n && ((irq_status_reg & irq_enable_reg) != {IRQ_W{1'b0}});
+
+  // ---------------------------------------------------------------------------
+  // Configuration outputs
+  // ---------------------------------------------------------------------------
+  assign cfg_mode            = ctrl_reg[CTRL_MODE_LSB+:2];
+  assign cfg_model           = ctrl_reg[CTRL_MODEL];
+  assign cfg_form            = ctrl_reg[CTRL_FORM];
+  assign cfg_iter            = ctrl_reg[CTRL_ITER_LSB+:TAG_ITER_W];
+  assign cfg_est_lms         = ctrl_reg[CTRL_EST_LMS];
+  assign cfg_cm_remove       = ctrl_reg[CTRL_CM_REMOVE];
+  assign cfg_msigma          = msigma_reg;
+  assign cfg_lead            = lead_reg;
+  assign cfg_lane_delay      = lane_delay_reg;
+  assign cfg_mu              = mu_reg;
+  assign cfg_zeta            = zeta_reg;
+  assign cfg_ref_freq        = ref_freq_reg;
+  assign cfg_ref_amp         = ref_amp_reg;
+  assign cfg_trim_phase      = trim_phase_reg;
+  assign cfg_trim_amp        = trim_amp_reg;
+  assign cfg_commit_interval = interval_reg;
+  assign cfg_guard_ctrl      = {{(DATA_W - GUARD_CTRL_W) {1'b0}}, guard_ctrl_reg};
+  assign cfg_outlier_mult    = outlier_mult_reg;
+  assign cfg_outlier_floor   = outlier_floor_reg;
+  assign cfg_outlier_ceil    = outlier_ceil_reg;
+  assign cfg_acq_exit        = acq_exit_reg;
+  assign cfg_oob_thresh      = oob_thresh_reg;
+  assign cfg_wdog_mult       = wdog_mult_reg;
+  assign cfg_wdog_window     = wdog_window_reg;
+  assign cfg_reject_restart  = reject_restart_reg;
+  assign cfg_stage_alpha     = stage_alpha_reg;
+  assign cfg_stage_beta      = stage_beta_reg;
+  assign cfg_stage_phi       = stage_phi_reg;
+  assign cmd_commit          = cmd_commit_reg;
+  assign cmd_discard         = cmd_discard_reg;
+  assign cmd_ovr_clear       = cmd_ovr_clear_reg;
+
+endmodule

@@ -1,7 +1,9 @@
 // =============================================================================
 // mk_defs.vh : shared widths, tag fields, latencies and register map
 // =============================================================================
-// Included inside module bodies, so every name here is a localparam.
+// Included inside module bodies, so every name here is a localparam. Every
+// includer uses only some of them.
+// verilator lint_off UNUSEDPARAM
 
 // -----------------------------------------------------------------------------
 // Array geometry
@@ -186,3 +188,4 @@ localparam integer IRQ_OOB        = 4;
 localparam integer IRQ_ROLLBACK   = 5;
 localparam integer IRQ_BUSY_SKIP  = 6;
 localparam integer IRQ_W          = 7;
+// verilator lint_on UNUSEDPARAM

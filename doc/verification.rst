@@ -1,0 +1,428 @@
+==================================
+Merak-TIADC Verification Plan
+==================================
+
+1. Testbench
+============
+
+The top-level testbench (``dv/tb``) drives ``mk_top`` through its ports only
+and is written from the Interface Specification, the Datapath and Unit
+Contract and the Estimator specification. It runs in Verilator with plain
+SystemVerilog classes. Every test has a cycle watchdog and prints
+``TEST PASSED`` or ``TEST FAILED`` for its own checks. The run then goes to
+``dv/tb/check.py``, which replays the recorded input timeline through the
+bit-accurate model and compares every output record, and which measures the
+requirement targets. A test passes only when both pass.
+
+The components are listed below.
+
+.. list-table:: Testbench components
+   :header-rows: 1
+
+   * - Component
+     - File
+     - Function
+   * - Converter model
+     - ``tb_converter.svh``
+     - sixteen sub-ADCs with offset, gain and spectral parameter, drift,
+       12-bit quantization with over-range, early lanes
+   * - Calibration path model
+     - ``tb_calpath.svh``
+     - NCO replica, path gain and delay, switch settling
+   * - APB requester
+     - ``tb_apb.svh``
+     - setup and access phases, PSLVERR capture, random idle values
+   * - AXI sink
+     - ``tb_axis.svh``
+     - TREADY always, random, periodic dips and scheduled holds
+   * - Recorder
+     - ``tb_recorder.svh``
+     - ``timeline.txt``, ``observed.txt``, ``ideal.txt``, ``meta.txt``
+   * - Register shadow
+     - ``tb_shadow.svh``
+     - values in force, expected PSLVERR
+   * - Output reference
+     - ``tb_scoreboard.svh``
+     - FIFO, latency, flags and accuracy of accepted beats
+   * - Environment
+     - ``tb_env.svh``
+     - cycle loop, inject replica, port checks
+   * - Tests
+     - ``tb_tests.svh``, ``tests``
+     - test sequences and their run lines
+
+1.1 Plant
+---------
+
+Sub-ADC ``k`` produces the code ``clamp(round(v*2048), -2048, 2047)`` of
+``v = alpha_k + (1+beta_k)*s``, and the over-range bit is set when the clamp
+acts. In the timing model ``s`` is the input at the skewed instant
+``n - phi_k``. In the bandwidth model every tone of the input passes through
+the first-order response of the method paper (section VI-B, eq. 45, with
+M = 16), evaluated analytically per tone. The input is a sum of tones, each
+live over a window of samples: the paper's ten tones at ``2*i*pi/25`` scaled
+to a peak of 0.95 of full scale, band-limited noise as 24 tones of random
+frequency below ``0.8*pi``, a tone at ``0.85*pi``, and clipping bursts that
+scale the input by three. Parameters can drift linearly with time. A lane can
+reach the port up to three clocks early, which ``LANE_DELAY`` removes.
+
+When ``cal_inject[l]`` is high in cycle ``c``, the lane-``l`` sample of the
+block at the port in cycle ``c + lead`` is taken from the calibration path
+instead of the input. The path carries the tone
+``REF_AMP/2048*cos(2*pi*(P(c) + l*F)/2^32)`` from the testbench's own NCO
+replica, with a common gain, a pure delay and a first-order lag of time
+constant ``tau``. The switch closes ``settle`` samples before the sampling
+instant with the node at the input voltage, so the sample carries the
+remainder of that step. The sub-ADC's offset, gain and spectral parameter act
+on the path signal as on the input. Each test programs ``TRIM_PHASE`` and
+``TRIM_AMP`` from the path's gain and phase at the reference frequency.
+
+The reference frequency lies near 0.203 of a turn a sample, with the phase
+step ``16*Msigma*F`` between two updates of one sub-ADC at 0.75 of a turn.
+At Msigma 7 this is the recommended ``0x3400_0000``.
+
+1.2 Checks in the simulation
+----------------------------
+
+The testbench checks the following in every cycle, independently of the RTL
+and of the bit-accurate model.
+
+.. list-table:: Simulation checks
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Inject replica
+     - ``cal_inject`` equals the reserved-instant sequence of the Datapath
+       and Unit Contract, section 4.2, from Msigma, mode and lead in force,
+       and two strobes are at least 7 samples apart
+   * - DAC replica
+     - ``cal_dac_word`` equals ``rnd(REF_AMP*cos_t(idx(P(c))), 17)``
+   * - Output FIFO reference
+     - ``m_axis_tvalid`` in every cycle follows a reference of section 5.1 of
+       the Interface Specification, so a block reaching an empty FIFO is
+       offered exactly 107 cycles after it entered, every valid block gives
+       one beat unless counted as dropped or discarded, and invalid blocks
+       and blocks ingested before a reset give none
+   * - Handshake
+     - an offered beat stays offered with TDATA and TUSER stable until
+       accepted
+   * - Beat flags
+     - reconstructed flags equal the strobed lanes of the block, clipped
+       flags cover every over-range lane, the overflow flag marks the first
+       beat written after a discard, bits 39:38 are zero, the window-invalid
+       flag is set next to an invalid block and clear far from one, the
+       reject flag is set for a block whose reserved sample was spoiled
+   * - Reset
+     - PREADY, TVALID, ``cal_inject`` and ``irq`` low in every cycle with
+       ``rst_n`` low
+   * - APB
+     - no wait state outside reset, PSLVERR as section 6.1 of the Interface
+       Specification where it fixes it
+   * - Clamp range
+     - every readback of live or banked alpha, beta and phi is a
+       sign-extended 24-bit value inside its clamp limit
+   * - Accuracy
+     - SNDR of the accepted beats against the ideal input ``x(nT)``, where a
+       test sets a floor
+
+1.3 Post-run check
+------------------
+
+``check.py <run_dir>`` runs ``python -m dv.model.replay`` on the timeline and
+compares the expectation with the observation after ordering both by cycle
+and record kind. A single difference fails the test and the first cases are
+printed with the lanes that differ. For target tests it also reads the ideal
+samples and computes the SNDR of the beats over 65,536 samples, the largest
+interleave spur of a 65,536-point Blackman-Harris spectrum, and the same SNDR
+for the double-precision model. That model runs the NLMS estimator of the
+method paper on the same reserved 12-bit codes, with the reference phase,
+``TRIM_AMP``, ``MU`` and ``ZETA`` taken from the timeline, and compensates
+the same codes with six sequential aGSI iterations. Reserved samples that
+the testbench spoiled on purpose, and clipped ones, are left out of that
+estimate, as a perfect guard would. A missing file, an
+unparsed record or a crash of the checker fails the test.
+
+1.4 Record formats
+------------------
+
+The testbench writes the timeline and the observation, and the bit-accurate
+model writes its expectation in the observation format. Fields are
+hexadecimal without a prefix, cycles count testbench clocks from the start of
+simulation and continue through resets, and lines starting with ``#`` are
+comments. The records are listed below.
+
+.. list-table:: Timeline and observation records
+   :header-rows: 1
+
+   * - Record
+     - File
+     - Meaning
+   * - ``R <cycle>``
+     - timeline
+     - ``rst_n`` is low in this cycle
+   * - ``C <cycle> <valid> <ovr:4> <data:48> <tready>``
+     - timeline
+     - port inputs sampled at the end of the cycle, data with lane 15 first,
+       one line every cycle
+   * - ``W <cycle> <addr:3> <wdata:8> <strb:1>``
+     - timeline
+     - APB write with its access phase in this cycle
+   * - ``Q <cycle> <addr:3>``
+     - timeline
+     - APB read with its access phase in this cycle
+   * - ``B <cycle> <tdata:64> <tuser:10>``
+     - observation
+     - beat accepted in this cycle
+   * - ``I <cycle> <inject:4> <dac:3>``
+     - observation
+     - ``cal_inject`` and ``cal_dac_word`` in every cycle with ``rst_n``
+       high
+   * - ``Q <cycle> <addr:3> <rdata:8> <pslverr>``
+     - observation
+     - read data of the access phase
+   * - ``E <cycle> <addr:3> <pslverr>``
+     - observation
+     - write response
+
+The model's cycle 0 is the cycle after the last ``R`` line of a reset.
+``ideal.txt`` holds one line per valid block with its cycle and the sixteen
+ideal samples, and ``meta.txt`` holds the test name, the error count, the
+measurement window and the event windows of the run.
+
+2. Tests
+========
+
+The top-level tests are listed below with their stimulus and their own
+checks. Each is also compared with the bit-accurate model.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the common ones
+   * - ``smoke``
+     - manual mode, staged parameters equal to the plant, ten tones, TREADY
+       high
+     - ``ID``, ``LATENCY``, active bank, SNDR at least 50 dB
+   * - ``converge``
+     - auto, timing model, Msigma 7, six aGSI iterations, NLMS with mu 1 and
+       zeta ``0x432``, paper vectors with drift
+     - live state within a mean-square error of 1e-6 of the plant, SNDR at
+       least 50 dB
+   * - ``bandwidth``
+     - auto, bandwidth model in the plant and in ``CTRL.MODEL``, paper
+       vectors as the bandwidth parameter
+     - live state within a mean-square error of 1e-6 of the plant, SNDR at
+       least 50 dB after the equalizer
+   * - ``msigma_sweep``
+     - Msigma 7, 9, 11, 63, then 7 to 9, 9 to 7, 7 to 7 and 63 to 7 at
+       changing block residues, two writes before one boundary, rejected
+       values
+     - inject replica every cycle, spacing, ``MSIGMA`` unchanged by rejected
+       writes
+   * - ``backpressure``
+     - single dips, 63-clock, 64-clock and 100-clock holds,
+       ``CMD.DISCARD`` while stalled and while running, random TREADY,
+       periodic dips, valid gaps
+     - no overflow after 63 clocks, overflow after 64, ``CNT_OVERFLOW``
+       against the reference, overflow interrupt and its clear, return to
+       the fixed latency after a gap and after ``CMD.DISCARD``,
+       ``CNT_CLEAR``
+   * - ``reset_traffic``
+     - random initial state, three resets under traffic (one during a stall,
+       one with a write in flight), access phase in cycle 0 and setup phase
+       in cycle 0
+     - reset values read in the first access, window-invalid flags
+   * - ``lane15_lane0``
+     - Msigma 17 (lane 15, then lane 0 two blocks later), 15 and 7
+     - reconstructed flags at the block edge
+   * - ``ovr_reserved``
+     - Msigma 63, one reserved sample of lane 5 driven to over-range
+     - live state of the lane unchanged by it and changed by the next clean
+       sample, ``CNT_REJ_OVR`` is 1, reject flag, ``OVR_STATUS`` and its
+       clear
+   * - ``valid_gap``
+     - gaps of 1, 12 and 40 blocks in ``s_adc_valid``
+     - no beats for invalid blocks, window-invalid flags,
+       ``CNT_REJ_INVALID`` equals the strobed lanes of invalid blocks
+   * - ``sign_check``
+     - offset 0.05 on every sub-ADC and nothing else, from zero
+     - alpha never below -0.002 on its way, live state converged
+   * - ``path_trim``
+     - lead 2, path gain 0.93, delay 1.5 samples, lag 3.8 samples, switch
+       closing 32 samples ahead, ``REF_AMP`` 2047, mean removal on
+     - live state converged, ``CNT_CLAMP`` zero, phi inside its range
+   * - ``bank_commit``
+     - manual mode, two parameter sets committed in turn under traffic, a
+       commit inside the 128-clock hold-off
+     - active bank, bank and live readback, ``COMMIT_PENDING``,
+       ``CNT_COMMIT``
+   * - ``apb_access``
+     - writes to read-only and unmapped addresses, unmapped reads, partial
+       byte strobes, counter, bank and derived-term reads under traffic,
+       ``IRQ_STATUS`` write 1 to clear, ``CNT_CLEAR``
+     - PSLVERR where section 6.1 fixes it, ``ID`` and ``LATENCY`` unchanged
+       by writes, unmapped reads return zero
+   * - ``mode_change``
+     - iteration count, form, Msigma and parameter control changed under
+       traffic
+     - inject replica, latency
+   * - ``lane_delay``
+     - lanes up to three clocks early, ``LANE_DELAY`` set, lead 3
+     - SNDR at least 50 dB
+   * - ``target1_accuracy``
+     - paper vectors, ten tones, auto with six aGSI iterations, 3,000 clocks
+       to converge, then 4,096 beats
+     - target 1 by ``check.py``
+   * - ``target2_convergence``
+     - 32 fixed seeds of mismatch in [-0.1, 0.1], band-limited noise,
+       Msigma 7, NLMS mu 1, zeta ``0x432``
+     - target 2: live state read after 20,000 sample periods
+   * - ``target3_robustness``
+     - converged as target 1, then 1% of reserved samples replaced by random
+       codes, a 1,000-sample clipping burst and a 5,000-sample tone at
+       ``0.85*pi``
+     - target 3: parameters within 1e-3, events flagged and counted, SNDR
+       outside the events by ``check.py``
+   * - ``target4_latency``
+     - every combination of parameter control, model, form and iteration
+       count under traffic
+     - target 4: ``LATENCY`` and every beat at 107 clocks
+
+The output FIFO reference takes a block's beat into the FIFO at the end of
+cycle ``t + 106`` and offers it from cycle ``t + 107``. This is the reading
+of section 5.1 of the Interface Specification under which an overflow or a
+discard returns the stream to the fixed latency, and under it a TREADY hold
+of 64 clocks with continuous input overflows in its last cycle while a hold
+of 63 clocks does not.
+
+With the lag of ``path_trim`` the reference tone reaches the sub-ADCs 14 dB
+below the DAC amplitude at the recommended reference frequency, and the
+phi gradient shrinks with it. At ``REF_AMP`` 1024 the live phi after 3,000
+clocks still differs from the plant by a mean-square 6.6e-5, so the test
+runs the DAC at full amplitude.
+
+The seeds of ``target2_convergence`` are 1 to 32 of the testbench's own
+generator, so the mismatches do not depend on the simulator seed. Sample
+periods count from the cycle in which the test's reference frequency takes
+effect, and a freeze written to land at sample 20,000 stops the estimator
+before the live state is read.
+
+3. Requirement Coverage
+=======================
+
+The requirement properties, corner cases and targets map to tests as
+follows.
+
+.. list-table:: Requirement coverage
+   :header-rows: 1
+
+   * - Requirement
+     - Covered by
+   * - Output matches the bit-accurate model exactly
+     - ``check.py`` in every test
+   * - No parameter leaves its clamp range
+     - readback range check in every test, ``path_trim``
+   * - No parameter updates from a rejected sample
+     - ``ovr_reserved``, ``valid_gap``, ``target3_robustness``
+   * - One output sample per input sample position at the fixed latency
+     - output FIFO reference in every test, ``backpressure``,
+       ``target4_latency``
+   * - Reserved instant on lane 15 followed by lane 0
+     - ``lane15_lane0``
+   * - Msigma or iteration count changed mid-stream
+     - ``msigma_sweep``, ``mode_change``
+   * - Over-range on a reserved sample
+     - ``ovr_reserved``
+   * - Bank commit while the stages hold blocks of the old bank
+     - ``bank_commit``
+   * - Reset under traffic, access in the first cycle after reset
+     - ``reset_traffic``
+   * - Target 1, accuracy
+     - ``target1_accuracy``
+   * - Target 2, convergence
+     - ``target2_convergence``
+   * - Target 3, robustness
+     - ``target3_robustness``
+   * - Target 4, latency
+     - ``target4_latency``
+
+Under the sequence rule two reserved instants are never closer than 7
+samples, so lane 0 of the block after a reserved lane 15 is never reserved.
+``lane15_lane0`` therefore covers lane 15 followed by lane 0 two blocks later
+(Msigma 17) and by the lowest lane of the next block (Msigma 7 and 15).
+
+The design review findings that need a top-level test are covered as listed
+below.
+
+.. list-table:: Design review coverage
+   :header-rows: 1
+
+   * - Finding
+     - Covered by
+   * - R1, Msigma change restarting the sequence
+     - ``msigma_sweep``
+   * - R4, invalid blocks and stale data in windows
+     - ``reset_traffic``, ``valid_gap``
+   * - R5, skid FIFO never draining
+     - ``backpressure``
+   * - R6, sign of the NLMS update
+     - ``sign_check``, ``target2_convergence``
+   * - R7, calibration path delay
+     - ``path_trim``
+   * - R8, dropped estimator samples
+     - ``target2_convergence``
+   * - R9, latency budget
+     - ``target4_latency``
+
+4. Cover Points
+===============
+
+The testbench counts the cover points below and prints each with its count
+(``cover <count> <name>``) at the end of a run, and ``meta.txt`` keeps the
+same lines. A cover point missing from the list of a test that names it was
+not reached.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point (printed name)
+     - Test
+   * - three reserved lanes in one block
+     - every test at Msigma 7
+   * - reserved lane 15 and a reserved lane in the next block
+     - ``lane15_lane0``, ``msigma_sweep``
+   * - Msigma change from M, block residue r
+     - ``msigma_sweep``, ``mode_change``
+   * - overflow, FIFO full with no acceptance
+     - ``backpressure``
+   * - discard with a backlog, running
+     - ``backpressure``
+   * - discard with a backlog, stalled
+     - ``backpressure``
+   * - beat accepted at the fixed latency
+     - every test
+   * - reset with beats held
+     - ``reset_traffic``
+   * - reset with an APB transfer started
+     - ``reset_traffic``
+   * - APB access phase in cycle 0 after reset
+     - ``reset_traffic``
+   * - commit with blocks in flight
+     - ``smoke``, ``bank_commit``
+   * - commit request inside the hold-off
+     - ``bank_commit``
+   * - over-range on a reserved sample
+     - ``ovr_reserved``
+   * - reserved sample in an invalid block
+     - ``valid_gap``, ``backpressure``
+   * - iterations i, form f, model m
+     - ``target4_latency`` (all 28 settings)
+
+5. Results
+==========
+
+Results are recorded here from ``make test`` once ``check.py`` runs as part
+of it. No result has been recorded from ``make test`` yet.

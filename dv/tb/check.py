@@ -1,0 +1,339 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check.py : post-run check of a top-level test
+# =============================================================================
+"""Usage: check.py <run_dir>
+
+Replays <run_dir>/timeline.txt through the bit-accurate model and compares
+the expectation with <run_dir>/observed.txt record by record. For target
+tests it also measures SNDR and interleave spurs on the observed beats and
+compares them with the double-precision model run on the same 12-bit codes.
+Prints TEST PASSED or TEST FAILED <reason>.
+"""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+if str(ROOT) not in sys.path:
+    sys.path.insert(0, str(ROOT))
+
+RANK = {"B": 0, "I": 1, "Q": 2, "E": 3}
+SHOWN = 8
+SPUR_LIMIT_DBFS = -80.0
+SNDR_MARGIN_DB = 1.0
+
+
+class CheckError(Exception):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Files
+# -----------------------------------------------------------------------------
+def read_meta(run_dir):
+    path = run_dir / "meta.txt"
+    if not path.is_file():
+        raise CheckError(f"{path} is missing")
+    meta = {"event": [], "spoiled": set()}
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        key, _, value = line.partition(" ")
+        if key == "event":
+            meta["event"].append(value.split())
+        elif key == "spoiled":
+            meta["spoiled"].add(int(value, 16))
+        else:
+            meta[key] = value.strip()
+    if "errors" not in meta:
+        raise CheckError("meta.txt has no errors line, so the simulation did not finish")
+    return meta
+
+
+def read_records(path):
+    """Observation records as (cycle, rank, kind, fields), canonically ordered."""
+    records = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split()
+        if fields[0] not in RANK or len(fields) < 3:
+            raise CheckError(f"{path.name} line {number}: cannot parse {line!r}")
+        try:
+            cycle = int(fields[1], 16)
+            values = tuple(int(f, 16) for f in fields[2:])
+        except ValueError:
+            raise CheckError(f"{path.name} line {number}: not hexadecimal: {line!r}") from None
+        records.append((cycle, RANK[fields[0]], fields[0], values))
+    records.sort(key=lambda r: (r[0], r[1]))
+    return records
+
+
+def read_timeline(path):
+    """Port codes, resets and APB writes of the timeline."""
+    codes, valid, writes, resets = {}, {}, [], []
+    for line in path.read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split()
+        cycle = int(fields[1], 16)
+        if fields[0] == "C":
+            raw = fields[4]
+            lanes = [int(raw[3 * (15 - k):3 * (15 - k) + 3], 16) for k in range(16)]
+            codes[cycle] = np.array([c - 4096 if c >= 2048 else c for c in lanes])
+            valid[cycle] = int(fields[2], 16)
+        elif fields[0] == "W":
+            writes.append((cycle, int(fields[2], 16), int(fields[3], 16), int(fields[4], 16)))
+        elif fields[0] == "R":
+            resets.append(cycle)
+    return codes, valid, writes, resets
+
+
+def read_ideal(path):
+    ideal = {}
+    for line in path.read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split()
+        ideal[int(fields[0], 16)] = np.array([float(v) for v in fields[1:17]])
+    return ideal
+
+
+# -----------------------------------------------------------------------------
+# Exact match (property 1)
+# -----------------------------------------------------------------------------
+def describe(record):
+    if record is None:
+        return "nothing"
+    cycle, _, kind, values = record
+    if kind == "B":
+        return f"B cycle {cycle} tdata {values[0]:064x} tuser {values[1]:010x}"
+    if kind == "I":
+        return f"I cycle {cycle} inject {values[0]:04x} dac {values[1]:03x}"
+    if kind == "Q":
+        return f"Q cycle {cycle} addr {values[0]:03x} rdata {values[1]:08x} pslverr {values[2]}"
+    return f"E cycle {cycle} addr {values[0]:03x} pslverr {values[1]}"
+
+
+def lane_diff(expected, observed):
+    """Lanes and TUSER fields in which two beats differ."""
+    notes = []
+    for k in range(16):
+        e = (expected[3][0] >> (16 * k)) & 0xFFFF
+        o = (observed[3][0] >> (16 * k)) & 0xFFFF
+        if e != o:
+            es = e - 65536 if e >= 32768 else e
+            os_ = o - 65536 if o >= 32768 else o
+            notes.append(f"lane {k}: {es} vs {os_}")
+    if expected[3][1] != observed[3][1]:
+        notes.append(f"tuser {expected[3][1]:010x} vs {observed[3][1]:010x}")
+    return ", ".join(notes[:6])
+
+
+def compare(expected, observed):
+    mismatches = []
+    for index in range(max(len(expected), len(observed))):
+        e = expected[index] if index < len(expected) else None
+        o = observed[index] if index < len(observed) else None
+        if e != o:
+            mismatches.append((e, o))
+    return mismatches
+
+
+def report_mismatches(mismatches):
+    print(f"exact match: {len(mismatches)} records differ; first cases:")
+    for e, o in mismatches[:SHOWN]:
+        print(f"  expected {describe(e)}")
+        print(f"  observed {describe(o)}")
+        if e is not None and o is not None and e[2] == "B" and o[2] == "B":
+            print(f"    differs in {lane_diff(e, o)}")
+
+
+def run_replay(run_dir, python):
+    expected = run_dir / "expected.txt"
+    result = subprocess.run([python, "-m", "dv.model.replay", str(run_dir / "timeline.txt"),
+                             str(expected)], cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        tail = (result.stderr or result.stdout).strip().splitlines()
+        raise CheckError("replay failed: " + (tail[-1] if tail else f"exit {result.returncode}"))
+    return expected
+
+
+# -----------------------------------------------------------------------------
+# Target metrics
+# -----------------------------------------------------------------------------
+def register_trace(writes, start, end, addr, reset_value):
+    """Register value in force for every cycle of [start, end)."""
+    values = np.full(end - start, reset_value, dtype=np.int64)
+    for cycle, a, data, strb in writes:
+        if a == addr and start <= cycle + 1 < end and strb == 0xF:
+            values[cycle + 1 - start:] = data
+    return values
+
+
+def double_model_output(obs, codes, writes, reset_end, first, count, lead, spoiled):
+    """Estimate from the reserved codes and compensate, in double precision.
+
+    Reserved samples that the testbench spoiled, and clipped ones, are left
+    out of the estimate, as a perfect guard would.
+    """
+    from dv.model import double_model as dm
+
+    filters = dm.designed_filters()
+    end = first + count // 16
+    cycles = np.arange(reset_end, end)
+    freq = register_trace(writes, reset_end, end, 0x01C, 0x09800000)
+    trim_phase = register_trace(writes, reset_end, end, 0x024, 0)
+    trim_amp = register_trace(writes, reset_end, end, 0x028, 0x8000)
+    mu = register_trace(writes, reset_end, end, 0x014, 0x10000)
+    zeta = register_trace(writes, reset_end, end, 0x018, 0x432)
+    phase = np.zeros(len(cycles), dtype=np.int64)
+    phase[1:] = np.cumsum(16 * freq[:-1]) % (1 << 32)
+
+    strobes = {r[0]: r[3][0] for r in obs if r[2] == "I"}
+    gamma = np.zeros((16, 3))
+    gains_cache = {}
+    for index, cycle in enumerate(cycles):
+        mask = strobes.get(int(cycle), 0)
+        block = int(cycle) + lead
+        if not mask or block >= first or block not in codes:
+            continue
+        f = int(freq[index])
+        if f not in gains_cache:
+            gains_cache[f] = dm.subfilter_gains(filters, 2 * np.pi * f / 2 ** 32)
+        for lane in range(16):
+            code = codes[block][lane]
+            if mask >> lane & 1 and 16 * block + lane not in spoiled and -2048 < code < 2047:
+                theta = 2 * np.pi * ((int(phase[index]) + lane * f + int(trim_phase[index]))
+                                     % (1 << 32)) / 2 ** 32
+                sigma = code / 2048.0
+                gamma[lane], _ = dm.update(gamma[lane], sigma, gains_cache[f],
+                                           trim_amp[index] / 65536.0, theta,
+                                           mu[index] / 65536.0, zeta[index] / 2 ** 30)
+
+    margin = 64
+    blocks = range(first - margin, end + margin)
+    y = np.concatenate([codes[b] / 2048.0 for b in blocks])
+    reserved = np.zeros(len(y), dtype=bool)
+    for i, b in enumerate(blocks):
+        mask = strobes.get(b - lead, 0)
+        for lane in range(16):
+            reserved[16 * i + lane] = bool(mask >> lane & 1)
+    out = dm.compensate(y, gamma[:, 0], gamma[:, 1], gamma[:, 2], reserved, filters, "agsi", 6)
+    window = slice(16 * margin, 16 * margin + count)
+    return out[-1][window], gamma
+
+
+def sndr(ideal, estimate, keep):
+    err = np.sum((ideal[keep] - estimate[keep]) ** 2)
+    return 10.0 * np.log10(np.sum(ideal[keep] ** 2) / max(err, 1e-300))
+
+
+def target_metrics(run_dir, meta, obs):
+    """Returns a list of failure reasons."""
+    from dv.model import double_model as dm
+
+    failures = []
+    latency = int(meta["latency"])
+    first = int(meta["metrics_from"], 16)
+    count = 16 * int(meta["metrics_beats"])
+    lead = int(meta.get("lead", "0"))
+    tones = [2.0 * np.pi * i / 25.0 for i in range(1, 11)]
+    codes, _, writes, resets = read_timeline(run_dir / "timeline.txt")
+    ideal = read_ideal(run_dir / "ideal.txt")
+    reset_end = max(resets) + 1
+
+    beats = {r[0]: r[3] for r in obs if r[2] == "B"}
+    observed = np.zeros(count)
+    truth = np.zeros(count)
+    for i in range(count // 16):
+        block = first + i
+        beat = beats.get(block + latency)
+        if beat is None or block not in ideal:
+            raise CheckError(f"no beat at the fixed latency for block {block} of the "
+                             "measurement window")
+        for lane in range(16):
+            word = (beat[0] >> (16 * lane)) & 0xFFFF
+            observed[16 * i + lane] = (word - 65536 if word >= 32768 else word) / 32768.0
+        truth[16 * i:16 * i + 16] = ideal[block]
+
+    keep = np.ones(count, dtype=bool)
+    for kind, start, stop in meta["event"]:
+        start, stop = int(start, 16), int(stop, 16)
+        lo, hi = max(start - 16 * first - 1024, 0), min(stop - 16 * first + 1024, count)
+        if hi > lo:
+            keep[lo:hi] = False
+    if keep.sum() < count // 4:
+        raise CheckError("too few samples outside the events for SNDR")
+
+    reference, gamma = double_model_output(obs, codes, writes, reset_end, first, count, lead,
+                                           meta["spoiled"])
+    sndr_rtl = sndr(truth, observed, keep)
+    sndr_ref = sndr(truth, reference, keep)
+    spur_rtl = dm.interleave_spur_dbfs(observed, tones)
+    spur_ref = dm.interleave_spur_dbfs(reference, tones)
+    print(f"target metrics over {int(keep.sum())} samples from block {first}:")
+    print(f"  SNDR RTL {sndr_rtl:.2f} dB, double-precision model {sndr_ref:.2f} dB "
+          f"(margin {SNDR_MARGIN_DB} dB)")
+    print(f"  worst interleave spur RTL {spur_rtl:.1f} dBFS, model {spur_ref:.1f} dBFS "
+          f"(limit {SPUR_LIMIT_DBFS} dBFS)")
+    print(f"  double-model estimate alpha {np.round(gamma[:4, 0], 4)} beta "
+          f"{np.round(gamma[:4, 1], 4)} phi {np.round(gamma[:4, 2], 4)} (lanes 0..3)")
+    if sndr_rtl < sndr_ref - SNDR_MARGIN_DB:
+        failures.append(f"SNDR {sndr_rtl:.2f} dB more than {SNDR_MARGIN_DB} dB below the "
+                        f"double-precision model's {sndr_ref:.2f} dB")
+    if meta.get("target") == "1" and spur_rtl >= SPUR_LIMIT_DBFS:
+        failures.append(f"interleave spur {spur_rtl:.1f} dBFS not below {SPUR_LIMIT_DBFS} dBFS")
+    return failures
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def check(run_dir, python):
+    meta = read_meta(run_dir)
+    failures = []
+    if int(meta["errors"]) != 0:
+        failures.append(f"simulation reported {meta['errors']} errors")
+
+    expected_path = run_replay(run_dir, python)
+    expected = read_records(expected_path)
+    observed = read_records(run_dir / "observed.txt")
+    mismatches = compare(expected, observed)
+    print(f"exact match: {len(observed)} observed records, {len(expected)} expected")
+    if mismatches:
+        report_mismatches(mismatches)
+        failures.append(f"{len(mismatches)} records differ from the bit-accurate model")
+
+    if "metrics_from" in meta:
+        failures += target_metrics(run_dir, meta, observed)
+    return failures
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("run_dir", type=Path)
+    parser.add_argument("--python", default=sys.executable, help="Python of the project venv")
+    args = parser.parse_args(argv)
+    try:
+        failures = check(args.run_dir.resolve(), args.python)
+    except CheckError as exc:
+        failures = [str(exc)]
+    except Exception as exc:  # a crash of the checker is a failure, never a pass
+        failures = [f"checker crashed: {type(exc).__name__}: {exc}"]
+    if failures:
+        print("TEST FAILED " + "; ".join(failures))
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -164,13 +164,23 @@ bit are exported every cycle for the guard's history. The export is aligned
 with the code output, ``LAT_INGEST`` cycles after the port.
 
 Sticky over-range status sets for every over-range bit of a valid aligned
-block and clears on ``CMD_OVR_CLEAR``. A set in the clearing cycle wins.
+block as the block leaves mk_ingest, so it reads 1 from three cycles after the
+port. It clears on ``CMD_OVR_CLEAR``, and a set in the clearing cycle wins. An
+aligned block any of whose lanes was taken from a cycle before cycle 0 is
+invalid.
 
 4.2 mk_calsched
 ---------------
 
 mk_calsched runs on the inject timeline. Its state for inject cycle ``c`` is
 the NCO phase ``P(c)``, the reserved-instant sequence and the lead delay line.
+
+Settings. ``MSIGMA``, ``LEAD``, ``REF_FREQ``, ``REF_AMP``, ``TRIM_PHASE`` and
+the off mode of ``CTRL.MODE`` in force for inject cycle ``c`` are the register
+values of cycle ``c-1`` (the reset values for cycle 0). A value written in the
+access phase of cycle ``w`` is therefore in force from inject cycle ``w+2``.
+The extra clock lets every output of mk_calsched leave a register, because the
+DAC word holds a multiply and the slot phases a three-operand add.
 
 NCO. ``P(0) = 0`` and ``P(c+1) = (P(c) + 16*F(c)) mod 2^32``, where ``F`` is
 ``REF_FREQ``. The phase of lane ``l`` of inject block ``c`` is
@@ -179,15 +189,15 @@ NCO. ``P(0) = 0`` and ``P(c+1) = (P(c) + 16*F(c)) mod 2^32``, where ``F`` is
 
 Sequence. The sequence holds reserved instants as absolute sample indices
 ``16*c + l``. The first is sample 0 of cycle 0, and each next instant is the
-previous one plus the Msigma in force. The Msigma in force for cycle ``c`` is
-the register value in cycle ``c``. When it differs from that of cycle ``c-1``,
+previous one plus the Msigma in force. When the Msigma in force for cycle
+``c`` differs from that of cycle ``c-1``,
 the pending instant is replaced by the first sample ``n >= 16*c`` with
 ``n >= r_last + M_new``, where ``r_last`` is the last instant of the sequence
 before cycle ``c``. Writing the current value is no change.
 
 Suppression. An instant of cycle ``c`` is strobed and reserved only if the
-parameter control mode in cycle ``c`` is not off and no lead change is
-draining. Suppressed instants still advance the sequence.
+parameter control mode in force for cycle ``c`` is not off and no lead change
+is draining. Suppressed instants still advance the sequence.
 
 Strobes. ``cal_inject[l]`` is high in cycle ``c`` exactly when sample
 ``16*c + l`` is a strobed instant.
@@ -204,7 +214,9 @@ strobes are suppressed for cycles ``c`` to ``c + L_old - 1``, entries keep
 reaching mk_ingest with ``L_old`` until cycle ``c + L_old - 1``, and in cycle
 ``c + L_old`` every entry in the line is cleared and reading continues with
 ``L_new``. The drain then ends. No injected sample escapes zeroing, and no
-entry is read twice.
+entry is read twice. A ``LEAD`` value that differs from ``L_new`` when the
+drain ends starts the next drain in that cycle, with ``L_new`` as its old
+lead.
 
 4.3 mk_ogcorr
 -------------

@@ -22,7 +22,8 @@ outside the block.
 
 The unit structure, number formats and exact arithmetic are given in the
 Datapath and Unit Contract (``doc/datapath.rst``), and the estimator in the
-Estimator and Bank Arithmetic specification (``doc/estimator.rst``).
+Estimator specification (``doc/estimator.rst``) and the Parameter Bank
+specification (``doc/bank.rst``).
 
 2. Ports
 ========
@@ -139,6 +140,11 @@ sample is zeroed in the signal path and used by the estimator. ``LEAD`` covers
 the switch settling and the ADC pipeline delay, and ``LANE_DELAY`` aligns
 lanes that reach the port early.
 
+The settings of the inject timeline (``MSIGMA``, ``LEAD``, ``REF_FREQ``,
+``REF_AMP``, ``TRIM_PHASE`` and the off mode) apply from the second cycle after
+the access phase that writes them, one clock later than the other settings,
+so that ``cal_inject`` and ``cal_dac_word`` leave registers.
+
 The NCO phase advances by ``16*REF_FREQ`` every clock from 0 in the first
 cycle after reset. ``cal_dac_word`` in cycle ``c`` is the tone at the first
 sample of inject block ``c`` (``rnd(REF_AMP*cos_t(idx(P(c))), 17)``), and the
@@ -146,6 +152,8 @@ analog path outside the block must reproduce the continuous tone
 ``REF_AMP/2048 * cos(2*pi*(P(c)/2^32 + l*REF_FREQ/2^32))`` at lane ``l`` of
 that block, in the Nyquist zone of ``REF_FREQ``. A delay and gain of that path
 common to all sub-ADCs are matched by ``TRIM_PHASE`` and ``TRIM_AMP``.
+``REF_AMP`` must not exceed 2047, because a larger value wraps the 12-bit
+DAC word.
 
 3.3 Reserved instants
 ---------------------
@@ -158,7 +166,8 @@ after the last instant, so two instants are never closer than 7 samples. An
 instant falls away, without moving the sequence, while calibration is off or
 while a lead change drains. A lead change suppresses injection for the old
 lead's number of clocks, then clears the delay line and continues with the new
-lead. A ``LEAD`` write during a drain takes effect when the drain ends.
+lead. A ``LEAD`` value written during a drain is taken when the drain ends,
+and starts a second drain if it differs from the lead just taken.
 
 4. Modes
 ========
@@ -217,7 +226,8 @@ The four modes of ``CTRL.MODE`` are listed below.
    * - off (3)
      - off
      - off
-     - ``CMD.COMMIT``, from the staging registers
+     - ``CMD.COMMIT``, from the staging registers, which also load the
+       estimator state
 
 4.2 Bank commits
 ----------------
@@ -234,7 +244,9 @@ pending commit, whose source follows the mode in force when it starts. A
 change of ``CTRL.MODEL`` always requests a commit, and the signal path
 switches model with the flip, so every block uses ``hinv`` computed for its
 own model. The commit timer counts ``COMMIT_INTERVAL`` clocks (at least 128)
-in auto mode only.
+in auto mode only. Snapshot values are clamped to the parameter limits, so a
+staged value outside them is loaded at the limit. ``STATUS.COMMIT_PENDING``
+reads 1 from the request until the flip.
 
 5. Output Stream
 ================
@@ -246,16 +258,20 @@ Every valid input block produces exactly one beat, in order, unless it is
 discarded as below. Once ``m_axis_tvalid`` is high, it stays high and
 ``m_axis_tdata`` and ``m_axis_tuser`` stay stable until the beat is accepted.
 
-The ADC cannot be stalled. A 64-beat FIFO absorbs ``m_axis_tready`` low. The
-fill level, counting the offered beat, reads in ``FIFO_LEVEL``. Input and
+The ADC cannot be stalled. A 64-beat FIFO absorbs ``m_axis_tready`` low. A
+block is written into the FIFO in cycle ``t + 106`` and offered from cycle
+``t + 107``. The fill level, counting the offered beat, reads in
+``FIFO_LEVEL``. Input and
 output move at most one beat a clock, so a backlog does not drain by itself,
 and the latency of section 3.1 holds only while the FIFO is empty.
 
 A valid block that arrives when 64 beats are held and none is accepted in that
 cycle is an overflow. The arriving beat is dropped and every held beat except
 the one being offered is discarded, which returns the stream to the fixed
-latency. ``CMD.DISCARD`` discards the held beats in the same way. The offered
-beat is never withdrawn. Every dropped or discarded beat is counted in
+latency. With a continuous stream, ``m_axis_tready`` low for 64 consecutive
+cycles therefore overflows, and 63 cycles do not. ``CMD.DISCARD`` discards the
+held beats in the same way, and with at most one beat held it discards nothing
+and sets no flag. The offered beat is never withdrawn. Every dropped or discarded beat is counted in
 ``CNT_OVERFLOW``, and the first beat written after a discard carries the
 overflow flag. An overflow never touches calibration state.
 
@@ -308,7 +324,10 @@ Every APB transfer completes in its access phase with no wait state.
 ``PSLVERR`` is returned for an unmapped address, for a write to a read-only
 register and for an ``MSIGMA`` write of a value that is not odd or lies outside
 7 to 63. Such a write changes nothing, and an unmapped read returns zero.
-Byte strobes apply to read-write registers. A written value holds from the
+Byte strobes apply to every write, including ``CMD`` and ``IRQ_STATUS``, and
+the ``MSIGMA`` check uses the value after the strobes are merged. ``CMD``
+reads as zero without an error, and the word at offset +C of ``STAGE`` and
+``LIVE`` is unmapped. A written value holds from the
 cycle after the access phase, and a ``CMD`` bit acts as a one-cycle pulse in
 that cycle.
 
@@ -426,7 +445,7 @@ All registers are 32 bits wide. Reset values are in hexadecimal.
      - ``GUARD_CTRL``
      - RW
      - 00000002
-     - 3:0 over-range hold in blocks
+     - 3:0 over-range hold in blocks, other bits read as zero
    * - 0x050
      - ``OUTLIER_MULT``
      - RW
@@ -581,7 +600,7 @@ outcome is fixed as follows.
        from the rolled-back state
    * - ``CTRL.MODEL`` written while a commit is pending
      - the commit uses the model in force when it starts, and a model that
-       differs from the active bank's requests another commit
+       differs from that of the last commit started requests another commit
    * - ``MSIGMA`` or ``LEAD`` written twice before the block boundary
      - the last value written applies
    * - APB access in the first cycle after reset
@@ -603,4 +622,6 @@ their windows hold only blocks ingested after reset.
 ============
 
 ``irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both
-set. Each ``IRQ_STATUS`` bit sets on its event and clears when written 1.
+set. Each ``IRQ_STATUS`` bit sets on its event and clears when written 1. The
+overflow bit sets on every drop or discard, and the reject bit on every
+rejection, including reserved samples of invalid blocks.

@@ -1,0 +1,412 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py : mk_gsi_stage stimulus and expected output streams
+# =============================================================================
+"""Write random stimulus for one mk_gsi_stage and its expected output.
+
+The expected stream is computed sample by sample from the stage equations of
+the datapath specification (section 4.4), independently of the RTL structure.
+Usage: gen.py BUILD_DIR
+"""
+
+import importlib.util
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+
+# -----------------------------------------------------------------------------
+# Contract constants
+# -----------------------------------------------------------------------------
+STAGE = 3
+LAT_STAGE = 16
+X_W = 18
+V_W = 20
+HINV_W, HP1_W, HP2_W, HP3_W = 20, 20, 17, 14
+TAG_W = 44
+TAG_VALID, TAG_BANK, TAG_MODEL, TAG_FORM = 0, 1, 2, 3
+TAG_ITER_LSB, TAG_WINV, TAG_EVT_LSB = 4, 7, 8
+TAG_RES_LSB, TAG_CLIP_LSB = 12, 28
+PAD_BLOCKS = 16
+
+# Vector sets: name, seed, cycles, mid-stream reset (start, length)
+SETS = [
+    ("mixed", 11, 3000, (1700, 1)),
+    ("saturate", 23, 2000, (900, 3)),
+]
+
+
+class Config:
+    """Lanes and filter half-lengths of one stage configuration."""
+
+    def __init__(self, name, lanes, lpf_half, vdf_half):
+        self.name = name
+        self.lanes = lanes
+        self.lpf_half = lpf_half
+        self.vdf_half = vdf_half
+        self.winv_back = -(-(vdf_half + 2 * lpf_half) // lanes)
+        self.winv_ahead = -(-(vdf_half + lpf_half) // lanes)
+
+
+# The full stage and the reduced one that the layout flow runs
+CONFIGS = [Config("full", 16, 51, 16), Config("reduced", 4, 12, 4)]
+
+
+def load_coefficients():
+    path = ROOT / "dv" / "model" / "coeff_table.py"
+    spec = importlib.util.spec_from_file_location("coeff_table", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+COEF = load_coefficients()
+
+
+# -----------------------------------------------------------------------------
+# Arithmetic operators of the specification
+# -----------------------------------------------------------------------------
+def rnd(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat(value, width):
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    clipped = np.clip(value, low, high)
+    return clipped, clipped != value
+
+
+def centre(taps, half):
+    """Taps d = -half..half of a table."""
+    middle = len(taps) // 2
+    return list(taps[middle - half:middle + half + 1])
+
+
+def convolve(samples, taps):
+    """sum over d != 0 of taps[d] * samples[n - d], centre tap left out."""
+    half = len(taps) // 2
+    kernel = np.array(taps, dtype=np.int64)
+    kernel[half] = 0
+    return np.convolve(samples, kernel)[half:half + len(samples)]
+
+
+# -----------------------------------------------------------------------------
+# Stimulus
+# -----------------------------------------------------------------------------
+def make_stimulus(rng, cycles, reset, cfg):
+    lanes = cfg.lanes
+    rst_n = np.ones(cycles, dtype=np.int64)
+    rst_n[:4] = 0
+    rst_n[reset[0]:reset[0] + reset[1]] = 0
+
+    tags = np.zeros(cycles, dtype=object)
+    x = np.zeros((cycles, lanes), dtype=np.int64)
+    y = np.zeros((cycles, lanes), dtype=np.int64)
+    banks = [np.zeros((cycles, 4, lanes), dtype=np.int64) for _ in range(2)]
+
+    def random_bank():
+        bank = np.zeros((4, lanes), dtype=np.int64)
+        if rng.random() < 0.7:
+            bank[0] = rng.integers(int(0.7 * 2**18), int(1.3 * 2**18), lanes)
+        else:
+            bank[0] = rng.integers(-2**19, 2**19, lanes)
+        scale = rng.choice([1.0, 0.1, 0.01])
+        for row, width in ((1, HP1_W), (2, HP2_W), (3, HP3_W)):
+            limit = max(1, int(scale * 2**(width - 1)))
+            bank[row] = rng.integers(-limit, limit, lanes)
+            if scale == 1.0:
+                bank[row] = np.clip(bank[row], -2**(width - 1), 2**(width - 1) - 1)
+        return bank
+
+    bank_now = [random_bank(), random_bank()]
+    last_use = [-1000, -1000]
+
+    msigma = 7
+    next_res = 0
+    last_res = -1000
+    valid = 1
+    gap_left = 0
+    iteration = 4
+    form = 1
+    model = 0
+    bank_sel = 0
+    x_regime = 0
+    y_regime = 0
+    zero_reserved = True
+    phases = rng.uniform(0, 2 * np.pi, 3)
+    freqs = rng.uniform(0.02, 0.45, 3) * np.pi
+    amps = np.array([0.6, 0.5, 0.4])
+
+    for t in range(cycles):
+        # reserved sequence, Msigma changes as the sequencer applies them
+        if rng.random() < 1 / 120:
+            msigma = int(rng.choice([7, 7, 9, 11, 13, 15, 17, 21, 25, 31, 47, 51, 63]))
+            next_res = max(lanes * t, last_res + msigma)
+        res_mask = 0
+        while next_res < lanes * t + lanes:
+            res_mask |= 1 << (next_res - lanes * t)
+            last_res = next_res
+            next_res += msigma
+
+        # valid gaps
+        if gap_left > 0:
+            gap_left -= 1
+            valid = 0
+        elif rng.random() < 0.02:
+            gap_left = int(rng.choice([1, 1, 2, 3, 8, 20])) - 1
+            valid = 0
+        else:
+            valid = 1
+
+        # modes
+        if rng.random() < 1 / 60:
+            iteration = int(rng.integers(0, 8))
+        block_iter = int(rng.integers(0, 8)) if rng.random() < 0.03 else iteration
+        if rng.random() < 1 / 80:
+            form ^= 1
+        block_form = form ^ 1 if rng.random() < 0.03 else form
+        if rng.random() < 1 / 90:
+            model ^= 1
+        block_model = model ^ 1 if rng.random() < 0.03 else model
+        if rng.random() < 1 / 100:
+            bank_sel ^= 1
+
+        # rewrite the idle bank once no block in flight can read it
+        other = bank_sel ^ 1
+        if rng.random() < 1 / 30 and t - last_use[other] > 24:
+            bank_now[other] = random_bank()
+        last_use[bank_sel] = t
+
+        tag = valid << TAG_VALID
+        tag |= bank_sel << TAG_BANK
+        tag |= block_model << TAG_MODEL
+        tag |= block_form << TAG_FORM
+        tag |= block_iter << TAG_ITER_LSB
+        if rng.random() < 0.05:
+            tag |= 1 << TAG_WINV
+        if rng.random() < 0.05:
+            tag |= int(rng.integers(0, 16)) << TAG_EVT_LSB
+        tag |= res_mask << TAG_RES_LSB
+        if rng.random() < 0.05:
+            tag |= int(rng.integers(0, 1 << 16)) << TAG_CLIP_LSB
+        if rng.random() < 0.02 and lanes < 16:
+            tag |= int(rng.integers(0, 1 << (16 - lanes))) << (TAG_RES_LSB + lanes)
+        tags[t] = tag
+
+        # samples
+        if rng.random() < 1 / 100:
+            x_regime = int(rng.integers(0, 4))
+        if rng.random() < 1 / 100:
+            y_regime = int(rng.integers(0, 3))
+        if rng.random() < 1 / 150:
+            zero_reserved = not zero_reserved
+        n = lanes * t + np.arange(lanes)
+        if x_regime == 0:
+            smooth = (amps[:, None] * np.cos(freqs[:, None] * n + phases[:, None])).sum(0)
+            xs = np.round(smooth * 2**16).astype(np.int64)
+        elif x_regime == 1:
+            xs = rng.integers(-2**17, 2**17, lanes)
+        elif x_regime == 2:
+            xs = rng.choice([-1, 1], lanes) * (2**17 - rng.integers(1, 2**12, lanes))
+        else:
+            xs = rng.integers(-2**10, 2**10, lanes)
+        xs = np.clip(xs, -2**17, 2**17 - 1)
+        if zero_reserved:
+            for lane in range(lanes):
+                if res_mask >> lane & 1:
+                    xs[lane] = 0
+        if not valid:
+            xs = rng.integers(-2**17, 2**17, lanes)
+        if y_regime == 0:
+            ys = np.clip(xs + rng.integers(-2**12, 2**12, lanes), -2**17, 2**17 - 1)
+        elif y_regime == 1:
+            ys = rng.integers(-2**17, 2**17, lanes)
+        else:
+            ys = rng.choice([-2**17, 2**17 - 1], lanes)
+        x[t] = xs
+        y[t] = ys
+        for index in range(2):
+            banks[index][t] = bank_now[index]
+
+    return rst_n, tags, x, y, banks
+
+
+# -----------------------------------------------------------------------------
+# Stage equations over one reset epoch
+# -----------------------------------------------------------------------------
+def stage_epoch(first, last, tags, x, y, banks, stage, cfg):
+    """Outputs of blocks first..last-1; blocks outside the range are invalid."""
+    lanes = cfg.lanes
+    count = last - first + 2 * PAD_BLOCKS
+    block_tag = [0] * count
+    for index in range(count):
+        t = first - PAD_BLOCKS + index
+        if first <= t < last:
+            block_tag[index] = int(tags[t])
+    valid = np.array([tag >> TAG_VALID & 1 for tag in block_tag], dtype=bool)
+    samples = count * lanes
+
+    xs = np.zeros(samples, dtype=np.int64)
+    ys = np.zeros(samples, dtype=np.int64)
+    res = np.zeros(samples, dtype=bool)
+    form = np.zeros(samples, dtype=np.int64)
+    model = np.zeros(samples, dtype=np.int64)
+    terms = np.zeros((4, samples), dtype=np.int64)
+    for index in range(count):
+        if not valid[index]:
+            continue
+        t = first - PAD_BLOCKS + index
+        tag = block_tag[index]
+        span = slice(index * lanes, (index + 1) * lanes)
+        xs[span] = x[t]
+        ys[span] = y[t]
+        res[span] = [(tag >> (TAG_RES_LSB + lane)) & 1 for lane in range(lanes)]
+        form[span] = tag >> TAG_FORM & 1
+        model[span] = tag >> TAG_MODEL & 1
+        terms[:, span] = banks[tag >> TAG_BANK & 1][t]
+
+    # Pass 1
+    lpf_half = cfg.lpf_half
+    rg, rg_clip = sat(rnd(convolve(xs, centre(COEF.LPF_Q, lpf_half)), 20), X_W)
+    agsi_taps = centre(COEF.LPF_Q, lpf_half)
+    r_value = rg.copy()
+    r_clip = rg_clip.copy()
+    reserved = np.flatnonzero(res)
+    for n in reserved:
+        if not form[n]:
+            continue
+        correction = 0
+        for j in reserved[(reserved >= n - lpf_half) & (reserved < n)]:
+            correction += agsi_taps[lpf_half + (n - j)] * (int(rg[j]) - int(xs[j]))
+        value, clamped = sat(np.int64(rnd(int(rg[n]) * 2**20 + correction, 20)), X_W)
+        r_value[n] = value
+        r_clip[n] = clamped
+
+    # Pass 2
+    xr = np.where(res, r_value, xs)
+    timing = [centre(c, cfg.vdf_half) for c in (COEF.VDF_T_C1, COEF.VDF_T_C2, COEF.VDF_T_C3)]
+    band = [centre(c, cfg.vdf_half) for c in (COEF.VDF_B_C1, COEF.VDF_B_C2, COEF.VDF_B_C3)]
+    v = []
+    for level in range(3):
+        v_timing = convolve(xr, timing[level])
+        v_band = convolve(xr, band[level])
+        v.append(sat(rnd(np.where(model == 1, v_band, v_timing), 20), V_W)[0])
+    total = terms[0] * ys * 16 - terms[1] * v[0] - terms[2] * v[1] - terms[3] * v[2]
+    x_prime, x_prime_clip = sat(rnd(total, 22), X_W)
+
+    outputs = {}
+    for index in range(PAD_BLOCKS, count - PAD_BLOCKS):
+        t = first - PAD_BLOCKS + index
+        tag = block_tag[index]
+        span = slice(index * lanes, (index + 1) * lanes)
+        iteration = min(tag >> TAG_ITER_LSB & 7, 6)
+        if not valid[index]:
+            outputs[t] = (tag, [0] * lanes, [0] * lanes)
+            continue
+        if iteration < stage:
+            outputs[t] = (tag, list(xs[span]), list(ys[span]))
+            continue
+        lanes_out = np.where(res[span], r_value[span], x_prime[span])
+        clips = np.where(res[span], r_clip[span], x_prime_clip[span])
+        clip_bits = sum(int(c) << lane for lane, c in enumerate(clips))
+        window = valid[index - cfg.winv_back:index + cfg.winv_ahead + 1]
+        tag |= clip_bits << TAG_CLIP_LSB
+        if not window.all():
+            tag |= 1 << TAG_WINV
+        outputs[t] = (tag, list(lanes_out), list(ys[span]))
+    return outputs
+
+
+def expected_stream(rst_n, tags, x, y, banks, stage, cfg):
+    lanes = cfg.lanes
+    cycles = len(rst_n)
+    outputs = {}
+    t = 0
+    while t < cycles:
+        if not rst_n[t]:
+            t += 1
+            continue
+        first = t
+        while t < cycles and rst_n[t]:
+            t += 1
+        outputs.update(stage_epoch(first, t, tags, x, y, banks, stage, cfg))
+
+    expected = []
+    for cycle in range(cycles):
+        block = cycle - LAT_STAGE
+        flight = rst_n[max(block, 0):cycle]
+        if block < 0 or not flight.all():
+            expected.append((cycle > 0, 0, [0] * lanes, [0] * lanes))
+        else:
+            tag, xo, yo = outputs[block]
+            expected.append((True, tag, xo, yo))
+    return expected
+
+
+# -----------------------------------------------------------------------------
+# Files
+# -----------------------------------------------------------------------------
+def pack(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (int(value) & ((1 << width) - 1)) << (index * width)
+    return word
+
+
+def write_words(path, words, bits):
+    digits = (bits + 3) // 4
+    with open(path, "w") as handle:
+        for word in words:
+            handle.write(f"{word:0{digits}x}\n")
+
+
+def write_set(build, name, seed, cycles, reset, cfg):
+    lanes = cfg.lanes
+    rng = np.random.default_rng(seed)
+    rst_n, tags, x, y, banks = make_stimulus(rng, cycles, reset, cfg)
+    expected = expected_stream(rst_n, tags, x, y, banks, STAGE, cfg)
+
+    name = f"{name}_{cfg.name}"
+    prefix = build / name
+    write_words(f"{prefix}_rst.hex", [int(v) for v in rst_n], 1)
+    write_words(f"{prefix}_tag.hex", [int(v) for v in tags], TAG_W)
+    write_words(f"{prefix}_x.hex", [pack(row, X_W) for row in x], lanes * X_W)
+    write_words(f"{prefix}_y.hex", [pack(row, X_W) for row in y], lanes * X_W)
+    for index, label in enumerate("ab"):
+        words = []
+        for t in range(cycles):
+            bank = banks[index][t]
+            word = pack(bank[0], HINV_W)
+            word |= pack(bank[1], HP1_W) << (lanes * HINV_W)
+            word |= pack(bank[2], HP2_W) << (lanes * (HINV_W + HP1_W))
+            word |= pack(bank[3], HP3_W) << (lanes * (HINV_W + HP1_W + HP2_W))
+            words.append(word)
+        write_words(f"{prefix}_bank_{label}.hex", words,
+                    lanes * (HINV_W + HP1_W + HP2_W + HP3_W))
+    write_words(f"{prefix}_check.hex", [int(e[0]) for e in expected], 1)
+    write_words(f"{prefix}_exp_tag.hex", [e[1] for e in expected], TAG_W)
+    write_words(f"{prefix}_exp_x.hex", [pack(e[2], X_W) for e in expected], lanes * X_W)
+    write_words(f"{prefix}_exp_y.hex", [pack(e[3], X_W) for e in expected], lanes * X_W)
+    (build / f"{name}_meta.txt").write_text(f"{cycles} {STAGE}\n")
+
+    active = sum(1 for e in expected if e[1] & 1 and min(e[1] >> TAG_ITER_LSB & 7, 6) >= STAGE)
+    clipped = sum(bin(e[1] >> TAG_CLIP_LSB & 0xFFFF).count("1") for e in expected)
+    print(f"{name}: {cycles} cycles, {active} active blocks, {clipped} clip flags out")
+
+
+def main():
+    if len(sys.argv) != 2:
+        print(__doc__)
+        return 1
+    build = Path(sys.argv[1])
+    build.mkdir(parents=True, exist_ok=True)
+    for name, seed, cycles, reset in SETS:
+        for cfg in CONFIGS:
+            write_set(build, name, seed, cycles, reset, cfg)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

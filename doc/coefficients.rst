@@ -26,8 +26,7 @@ The script writes three files, each marked as generated on its first line:
 ``make coeffs-check`` runs the script with ``--check``. It parses the committed
 ``rtl/mk_coeffs.vh`` and ``rtl/mk_cos_table.vh``, recomputes every frequency
 response on a grid of 801 frequencies (and 81 values of phi for the VDFs), and
-fails on any bound of section 4, on a tap with more than four signed digits, or
-on an estimator table that is not the exact product of its committed factors.
+fails on any bound of section 4 or on a tap with more than four signed digits.
 
 2. Tables
 =========
@@ -63,7 +62,7 @@ The tables and their contents are listed below.
      - 132
    * - ``EST_B_C0`` .. ``EST_B_C3``
      - 65
-     - ``c_l * f0`` of the bandwidth bank, ``c_0`` a unit impulse
+     - fit of ``F(e^jw, 0) C_l(e^jw)`` for the bandwidth bank, ``C_0 = 1``
      - plain
 
 The subfilter ``c_0`` of both VDFs is a unit impulse and is not stored. The
@@ -104,16 +103,40 @@ error in ``LPF_Q`` after quantization (Merak-TIADC Convergence Study, section 7)
 reserved sample is ``sum q[d] x[n-d]`` and its error per unit input is the
 passband error ``|Q(e^jw) - 1|``.
 
-3.4 Equalizer and estimator tables
-----------------------------------
+3.4 Equalizer
+-------------
 
-``BWEQ_E`` fits ``1/F(e^jw, 0)`` and ``f0`` fits ``F(e^jw, 0)`` by least
-squares over [0, 0.8 pi], each with a guard band of weight 0.001. ``f0`` is
-rounded to 20 fraction bits. ``EST_B_Cl`` is the exact convolution of the
-committed ``VDF_B_Cl`` with the rounded ``f0``, rounded half up to 20 fraction
-bits, and ``EST_B_C0`` is ``f0`` itself on 65 taps.
+``BWEQ_E`` fits ``1/F(e^jw, 0)`` by least squares over [0, 0.8 pi], with a
+guard band from 0.82 pi to pi of weight 0.001.
 
-3.5 Quantization
+3.5 Estimator tables
+--------------------
+
+In the bandwidth model the estimator takes ``G_l``, the response of
+``EST_B_Cl`` at the reference frequency, as ``F(e^jw, 0) C_l(e^jw)``, where
+``C_l`` is the response of the committed ``VDF_B_Cl`` and ``C_0 = 1``. An
+error in ``G_0`` biases every estimated gain by about the same relative
+amount, so each table is fitted directly to its target on all 65 taps. The
+error is measured relative to ``|F(e^jw, 0)|`` for every ``l``, because each
+``G_l`` enters the model as ``phi^l G_l`` beside ``G_0``.
+
+The fit is a complex minimax problem solved as a linear program, with the
+complex error bounded through its projections on 16 directions. Over the
+reference band the error is held to 2e-5, and over [0, 0.8 pi] it is made as
+small as that allows. Above 0.82 pi the absolute error is only capped at 2 to
+keep the taps bounded. The taps are rounded to 20 fraction bits.
+
+The reference band is ``REF_FREQ`` from 0x3200_0000 to 0x3600_0000 (0.390625
+pi to 0.421875 pi). It holds the recommended 0x3400_0000 and every reference
+frequency near it whose phase step between two updates of a sub-ADC is 0.75
+turn, for Msigma 7 to 63, which are the frequencies the tests use.
+
+The 65-tap window cannot give 1e-4 over the whole band. ``F`` has an echo
+every 16 samples with a decay of ``exp(-pi)``, so the echo at 48 samples
+(8e-5) lies outside the window, and each ``C_l`` spreads the echo at 32
+samples (1.9e-3) past tap 32.
+
+3.6 Quantization
 ----------------
 
 The free taps are fixed one at a time, largest first, each to the nearest
@@ -127,9 +150,11 @@ falls.
 
 The bounds below are checked on the committed tables by ``make coeffs-check``,
 which also measured the values shown. Every error is the largest absolute
-response error over ``|w| <= 0.8 pi``, and over ``|phi| <= 0.1`` for the VDFs. The
-timing bank meets 1e-4 (-80 dB, below half an LSB of a 12-bit full-scale sine),
-which keeps its model error under the -80 dBFS spur limit of target 1. Four
+response error over ``|w| <= 0.8 pi``, and over ``|phi| <= 0.1`` for the VDFs.
+The estimator errors are relative to ``|F(w, 0)|`` instead, and the first of
+them covers only the reference band of section 3.5. The timing bank meets
+1e-4 (-80 dB, below half an LSB of a 12-bit full-scale sine), which keeps its
+model error under the -80 dBFS spur limit of target 1. Four
 signed digits limit ``LPF_Q`` to about 1e-3. The convergence study shows that
 this costs at most 0.4 dB of SNDR with 12-bit samples against the same
 form with unquantized taps (sections 3 and 5 there).
@@ -158,11 +183,20 @@ form with unquantized taps (sections 3 and 5 there).
    * - ``|E(w) F(w, 0) - 1|``
      - 2.5e-3
      - 2.1e-3
-   * - ``|F0(w) - F(w, 0)|``
-     - 7.0e-3
-     - 6.4e-3
+   * - ``|G_l(w) - F(w, 0) C_l(w)| / |F(w, 0)|``, reference band, ``l`` = 0 to 3
+     - 1.0e-4
+     - 2.4e-5
+   * - the same over ``|w| <= 0.8 pi``, ``l`` = 0
+     - 2.5e-4
+     - 2.0e-4
+   * - the same over ``|w| <= 0.8 pi``, ``l`` = 1 to 3
+     - 2.5e-3
+     - 2.1e-3
 
 The bandwidth bounds are what 33 taps can meet, not what a 12-bit converter
 would need. The equalizer error is a fixed response ripple common to all
-sub-ADCs, so it makes no interleave spur. The ``f0`` error enters the
-estimator only at the reference frequency.
+sub-ADCs, so it makes no interleave spur. The estimator tables enter only at
+the reference frequency, where a relative error in ``G_0`` shifts the
+estimated gain by about the same amount. The check evaluates the reference
+band on 401 frequencies, and its whole-band estimator bounds are what 65 taps
+meet with the reference band held.

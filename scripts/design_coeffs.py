@@ -50,7 +50,8 @@ LPF_STOP_WEIGHT = 0.1
 # full-scale sine). Four signed digits limit LPF_Q to about 1e-3, which costs
 # under 0.5 dB of SNDR with 12-bit samples (doc/convergence.rst). The bandwidth
 # tables cannot reach 1e-4 with 33 taps because the model has an echo at 32
-# samples, so their bounds are what the design meets.
+# samples, so their bounds are what the design meets. The estimator errors are
+# relative to |F(w,0)|, and est_ref covers the reference band only.
 BOUNDS = {
     "vdf_t": 1.0e-4,     # |H_T(w,phi) - exp(-jw phi)|
     "vdf_b": 1.2e-3,     # |H_B(w,phi) - F(w,phi)/F(w,0)|
@@ -58,7 +59,9 @@ BOUNDS = {
     "lpf_w": 3.0e-4,     # |W(w) - 1|
     "lpf_stop": 2.5e-3,  # |W(w)| for 0.9pi <= |w| <= pi
     "bweq": 2.5e-3,      # |E(w) F(w,0) - 1|
-    "f0": 7.0e-3,        # |F0(w) - F(w,0)|
+    "est_ref": 1.0e-4,   # |G_l(w) - F(w,0) C_l(w)| / |F(w,0)|, l = 0..3
+    "est_c0": 2.5e-4,    # the same over |w| <= 0.8pi, l = 0
+    "est_cl": 2.5e-3,    # the same over |w| <= 0.8pi, l = 1..3
 }
 
 
@@ -303,7 +306,7 @@ def design_lpf(levels, quantized, stop_weight=LPF_STOP_WEIGHT):
 
 
 # -----------------------------------------------------------------------------
-# Equalizer and estimator tables
+# Equalizer
 # -----------------------------------------------------------------------------
 FIR_GUARD_WEIGHT = 1e-3
 VDF_B_GUARD_WEIGHT = 1e-2
@@ -320,24 +323,69 @@ def design_bweq(levels, quantized):
     return fit(levels, matrix, target, "ls", quantized)
 
 
-def design_f0():
-    matrix, target = fir_system(lambda w: bandwidth_response(w, 0.0), VDF_HALF)
-    return solve(matrix, target, "ls")
+# -----------------------------------------------------------------------------
+# Estimator tables (complex minimax)
+# -----------------------------------------------------------------------------
+# REF_BAND is REF_FREQ 0x3200_0000 to 0x3600_0000 in units of pi. It holds the
+# reference frequency near 0x3400_0000 with a phase step of 0.75 turn between
+# updates for every Msigma from 7 to 63.
+REF_BAND = (0.390625, 0.421875)
+EST_REF_ERROR = 2.0e-5
+EST_GUARD_ERROR = 2.0
+EST_DIRECTIONS = 16
 
 
-def round_half_up(value, shift):
-    return (value + (1 << (shift - 1))) >> shift
+def projections(matrix, target):
+    """Rows Re{exp(-jt) (matrix v - target)} for EST_DIRECTIONS angles t.
+
+    Bounding every projection by e bounds the complex error by
+    e / cos(pi / EST_DIRECTIONS), about 1.02 e.
+    """
+    turns = np.exp(-2j * np.pi * np.arange(EST_DIRECTIONS) / EST_DIRECTIONS)
+    rows = np.vstack([(t * matrix).real for t in turns])
+    values = np.concatenate([(t * target).real for t in turns])
+    return rows, values
 
 
-def estimator_tables(vdf_b_int, f0_int):
-    """EST_B_C0..3 = c_l * f0 on 65 taps, exact then rounded to COEF_FRAC."""
-    f0_int = [int(v) for v in f0_int]
-    pad = [0] * (EST_HALF - VDF_HALF)
-    tables = [pad + f0_int + pad]
-    for taps in vdf_b_int:
-        full = np.convolve(np.array([int(v) for v in taps], dtype=object),
-                           np.array(f0_int, dtype=object))
-        tables.append([round_half_up(int(v), COEF_FRAC) for v in full])
+def estimator_target(subfilter, w):
+    """F(w,0) C_l(w), with C_0 = 1 given as None."""
+    nominal = bandwidth_response(w, 0.0)
+    return nominal if subfilter is None else nominal * response(subfilter, w)
+
+
+def design_estimator(vdf_b):
+    """EST_B_C0..3 as float taps d = -32..32.
+
+    Table l fits F(w,0) C_l(w) with the error relative to |F(w,0)|. The error
+    is held to EST_REF_ERROR over the reference band and minimized over
+    [0, 0.8pi]. A loose cap above 0.82pi keeps the taps bounded. The 65-tap
+    window cannot reach 1e-4 over the whole band, because F has an echo at 48
+    samples (exp(-3pi), 8e-5) and C_l spreads the echo at 32 samples past
+    tap 32.
+    """
+    d = np.arange(-EST_HALF, EST_HALF + 1)
+    full = np.linspace(0.0, EPS * np.pi, 401)
+    ref = np.linspace(REF_BAND[0] * np.pi, REF_BAND[1] * np.pi, 201)
+    guard = np.linspace(0.82 * np.pi, np.pi, 60)
+    cost = np.zeros(len(d) + 1)
+    cost[-1] = 1.0
+    bounds = [(None, None)] * len(d) + [(0, None)]
+    tables = []
+    for subfilter in [None] + list(vdf_b):
+        groups = []
+        for w, relative in ((full, True), (ref, True), (guard, False)):
+            scale = 1.0 / np.abs(bandwidth_response(w, 0.0)) if relative else np.ones(len(w))
+            groups.append(projections(scale[:, None] * np.exp(-1j * np.outer(w, d)),
+                                      scale * estimator_target(subfilter, w)))
+        (a_full, b_full), (a_ref, b_ref), (a_guard, b_guard) = groups
+        a_ub = np.vstack([np.hstack([a_full, -np.ones((len(b_full), 1))]),
+                          np.hstack([a_ref, np.zeros((len(b_ref), 1))]),
+                          np.hstack([a_guard, np.zeros((len(b_guard), 1))])])
+        b_ub = np.concatenate([b_full, b_ref + EST_REF_ERROR, b_guard + EST_GUARD_ERROR])
+        result = linprog(cost, A_ub=a_ub, b_ub=b_ub, bounds=bounds, method="highs")
+        if not result.success:
+            raise RuntimeError("estimator fit failed: " + result.message)
+        tables.append(result.x[:-1])
     return tables
 
 
@@ -354,18 +402,15 @@ def design(quantized=True, stop_weight=LPF_STOP_WEIGHT):
     for order in range(3):
         tables["VDF_T_C%d" % (order + 1)] = vdf_t[order]
         tables["VDF_B_C%d" % (order + 1)] = vdf_b[order]
-    f0 = design_f0()
+
+    # The estimator fits C_l as the bandwidth bank holds them, quantized or not
+    for order, taps in enumerate(design_estimator(vdf_b)):
+        tables["EST_B_C%d" % order] = taps
     if not quantized:
-        tables["F0"] = f0
         return tables
 
     scale = 1 << COEF_FRAC
-    tables = {k: [int(round(v * scale)) for v in t] for k, t in tables.items()}
-    f0_int = [int(v) for v in np.round(f0 * scale)]
-    vdf_b_int = [tables["VDF_B_C%d" % o] for o in (1, 2, 3)]
-    for order, table in enumerate(estimator_tables(vdf_b_int, f0_int)):
-        tables["EST_B_C%d" % order] = table
-    return tables
+    return {k: [int(round(v * scale)) for v in t] for k, t in tables.items()}
 
 
 TABLE_ORDER = ["VDF_T_C1", "VDF_T_C2", "VDF_T_C3",
@@ -488,6 +533,15 @@ def parse_cos(path):
     return [values.get(i) for i in range(1025)]
 
 
+def estimator_errors(f, w):
+    """Largest |G_l(w) - F(w,0) C_l(w)| / |F(w,0)| of each EST_B_Cl, float taps."""
+    vdf_b = [None] + [f["VDF_B_C%d" % o] for o in (1, 2, 3)]
+    scale = np.abs(bandwidth_response(w, 0.0))
+    return [np.max(np.abs(response(f["EST_B_C%d" % order], w)
+                          - estimator_target(vdf_b[order], w)) / scale)
+            for order in range(4)]
+
+
 def measure(tables):
     """Worst-case response errors of integer tables, keyed as BOUNDS."""
     s = float(1 << COEF_FRAC)
@@ -495,6 +549,7 @@ def measure(tables):
     w = np.linspace(0.0, EPS * np.pi, 801)
     phi = np.linspace(-PHI_MAX, PHI_MAX, 81)
     ws = np.linspace(STOP * np.pi, np.pi, 201)
+    w_ref = np.linspace(REF_BAND[0] * np.pi, REF_BAND[1] * np.pi, 401)
     vdf_t = vdf_response([f["VDF_T_C%d" % o] for o in (1, 2, 3)], w, phi)
     vdf_b = vdf_response([f["VDF_B_C%d" % o] for o in (1, 2, 3)], w, phi)
     ww, pp = np.meshgrid(w, phi, indexing="ij")
@@ -506,7 +561,9 @@ def measure(tables):
         "lpf_w": np.max(np.abs(response(f["LPF_W"], w) - 1.0)),
         "lpf_stop": np.max(np.abs(response(f["LPF_W"], ws))),
         "bweq": np.max(np.abs(response(f["BWEQ_E"], w) * f_nom - 1.0)),
-        "f0": np.max(np.abs(response(f["EST_B_C0"], w) - f_nom)),
+        "est_ref": max(estimator_errors(f, w_ref)),
+        "est_c0": estimator_errors(f, w)[0],
+        "est_cl": max(estimator_errors(f, w)[1:]),
     }
 
 
@@ -519,13 +576,6 @@ def check_tables(tables, cos_values):
             failures.append("%s: a tap has %d signed digits" % (name, worst))
     if tables["LPF_Q"][LPF_HALF] != 0:
         failures.append("LPF_Q centre tap is not zero")
-    expected = estimator_tables([tables["VDF_B_C%d" % o] for o in (1, 2, 3)],
-                                tables["EST_B_C0"][EST_HALF - VDF_HALF:EST_HALF + VDF_HALF + 1])
-    for order in range(4):
-        if [int(v) for v in expected[order]] != list(tables["EST_B_C%d" % order]):
-            failures.append("EST_B_C%d is not c_l * f0 rounded" % order)
-    if any(tables["EST_B_C0"][i] for i in range(EST_HALF - VDF_HALF)):
-        failures.append("EST_B_C0 has taps beyond |d| = 16")
     errors = measure(tables)
     for key, bound in BOUNDS.items():
         if not errors[key] <= bound:

@@ -50,7 +50,7 @@ class Filters:
         self.lpf_w = np.asarray(tables["LPF_W"], dtype=float)
         self.lpf_q = np.asarray(tables["LPF_Q"], dtype=float)
         self.bweq = np.asarray(tables["BWEQ_E"], dtype=float)
-        self.f0 = np.asarray(tables["F0"], dtype=float)
+        self.estimator = np.array([tables["EST_B_C%d" % o] for o in range(4)], dtype=float)
 
     def h0(self, model, phi):
         """Centre tap h(0, phi) = 1 + sum_l c_l[0] phi^l."""
@@ -75,8 +75,6 @@ def designed_filters(quantized=False, stop_weight=design_coeffs.LPF_STOP_WEIGHT)
         scale = float(1 << coeff_table.COEF_FRAC)
         tables = {name: np.array(getattr(coeff_table, name)) / scale
                   for name in design_coeffs.TABLE_ORDER}
-        tables["F0"] = tables["EST_B_C0"][design_coeffs.EST_HALF - VDF_HALF:
-                                          design_coeffs.EST_HALF + VDF_HALF + 1]
         return Filters(tables)
     return Filters(design_coeffs.design(quantized=False, stop_weight=stop_weight))
 
@@ -349,12 +347,11 @@ def interleave_spur_dbfs(signal, tone_freqs, lanes=LANES, guard=4):
 # -----------------------------------------------------------------------------
 def subfilter_gains(filters, freq, model="timing"):
     """G_l at the reference frequency, l = 0..3, nominal response included."""
-    d = np.arange(-VDF_HALF, VDF_HALF + 1)
-    e = np.exp(-1j * freq * d)
-    gains = np.concatenate([[1.0], filters.vdf[model] @ e])
     if model == "bandwidth":
-        gains = gains * (filters.f0 @ e)
-    return gains
+        d = np.arange(-design_coeffs.EST_HALF, design_coeffs.EST_HALF + 1)
+        return filters.estimator @ np.exp(-1j * freq * d)
+    d = np.arange(-VDF_HALF, VDF_HALF + 1)
+    return np.concatenate([[1.0], filters.vdf[model] @ np.exp(-1j * freq * d)])
 
 
 def regressor(gains, amp, theta, gamma):

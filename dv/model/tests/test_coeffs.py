@@ -13,9 +13,11 @@ MODEL = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 ROOT = os.path.dirname(os.path.dirname(MODEL))
 sys.path.insert(0, MODEL)
 sys.path.insert(0, os.path.join(ROOT, "scripts"))
+sys.path.insert(0, ROOT)
 
 import coeff_table  # noqa: E402
 import design_coeffs as dc  # noqa: E402
+from dv.model import fixed_estimator  # noqa: E402
 
 LENGTHS = {"VDF_T_C1": 33, "VDF_T_C2": 33, "VDF_T_C3": 33,
            "VDF_B_C1": 33, "VDF_B_C2": 33, "VDF_B_C3": 33,
@@ -71,9 +73,9 @@ def test_check_catches_a_bad_tap(tables):
     failures, _ = dc.check_tables(broken, dc.parse_cos(dc.COS_PATH))
     assert any(f.startswith("lpf_q") for f in failures)
     broken = {k: list(v) for k, v in tables.items()}
-    broken["EST_B_C2"][dc.EST_HALF] += 1
+    broken["EST_B_C2"][dc.EST_HALF] += 1 << 8
     failures, _ = dc.check_tables(broken, dc.parse_cos(dc.COS_PATH))
-    assert any("EST_B_C2" in f for f in failures)
+    assert any(f.startswith("est_ref") for f in failures)
 
 
 def test_structure(tables):
@@ -85,15 +87,52 @@ def test_structure(tables):
         assert taps == [sign * v for v in taps[::-1]], order
 
 
-def test_estimator_tables_exact(tables):
-    scale = 1 << 20
-    f0 = tables["EST_B_C0"][16:49]
-    assert all(v == 0 for v in tables["EST_B_C0"][:16] + tables["EST_B_C0"][49:])
-    for order in (1, 2, 3):
-        full = np.convolve(np.array(tables["VDF_B_C%d" % order], dtype=object),
-                           np.array(f0, dtype=object))
-        expected = [(int(v) + scale // 2) // scale for v in full]
-        assert tables["EST_B_C%d" % order] == expected, order
+def bandwidth_nominal(w):
+    """F(e^jw, 0) of the first-order bandwidth model, M = 16, a = pi."""
+    a = math.pi
+    return ((1.0 - np.exp(-a - 1j * w)) / (1.0 + 1j * w / a)
+            / (1.0 - np.exp(-a - 16j * w)))
+
+
+def dtft(taps, w):
+    half = len(taps) // 2
+    d = np.arange(-half, half + 1)
+    return np.exp(-1j * np.outer(w, d)) @ (np.array(taps, dtype=float) / (1 << 20))
+
+
+def estimator_errors(tables, w):
+    """|G_l - F C_l| / |F| per table, C_l the committed bandwidth subfilters."""
+    nominal = bandwidth_nominal(w)
+    subfilters = [np.ones(len(w))] + [dtft(tables["VDF_B_C%d" % o], w) for o in (1, 2, 3)]
+    return [np.abs(dtft(tables["EST_B_C%d" % o], w) - nominal * subfilters[o]) / np.abs(nominal)
+            for o in range(4)]
+
+
+# REF_FREQ 0x3200_0000 to 0x3600_0000 holds the reference of every Msigma
+REF_WORDS = np.arange(0x32000000, 0x36000001, 1 << 18)
+
+
+def test_estimator_reference_band(tables):
+    w = 2 * np.pi * REF_WORDS / 2 ** 32
+    for order, error in enumerate(estimator_errors(tables, w)):
+        assert error.max() <= 1e-4, order
+
+
+def test_estimator_whole_band(tables):
+    w = np.linspace(0.0, 0.8 * np.pi, 1601)
+    errors = estimator_errors(tables, w)
+    assert errors[0].max() <= 2.5e-4
+    assert max(e.max() for e in errors[1:]) <= 2.5e-3
+
+
+def test_estimator_pass_at_reference(tables):
+    """The bit-accurate serial pass at REF_FREQ 0x3400_0000 against eq. 45."""
+    word = 0x34000000
+    w = np.array([2 * np.pi * word / 2 ** 32])
+    nominal = bandwidth_nominal(w)[0]
+    exact = [nominal] + [nominal * dtft(tables["VDF_B_C%d" % o], w)[0] for o in (1, 2, 3)]
+    for order, (real, imag) in enumerate(fixed_estimator.responses(word, 1)):
+        assert abs(complex(real, imag) / 2 ** 18 - exact[order]) <= 1e-4 * abs(nominal), order
 
 
 def test_python_matches_verilog(tables):

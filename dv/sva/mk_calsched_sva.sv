@@ -8,12 +8,16 @@ module mk_calsched_sva (
     input logic [ 1:0] cfg_mode,
     input logic [15:0] cal_inject,
     input logic [15:0] sched_res_mask,
-    input logic [ 2:0] sched_slot_valid
+    input logic [ 2:0] sched_slot_valid,
+    input logic [11:0] sched_slot_lane,
+    input logic        lead_draining
 );
 
   localparam int MIN_SPACING = 7;
   localparam int MAX_PER_BLOCK = 3;
   localparam int FAR = 1000;
+  localparam logic [1:0] MODE_OFF = 2'd3;
+  localparam logic [1:0] MODE_RESET = 2'd0;
 
   // ---------------------------------------------------------------------------
   // Spacing across blocks
@@ -50,9 +54,49 @@ module mk_calsched_sva (
   assert property (@(posedge clk) disable iff (!rst_n) $countones(cal_inject) <= MAX_PER_BLOCK)
   else $error("more than %0d strobes in one block", MAX_PER_BLOCK);
 
+  // ---------------------------------------------------------------------------
+  // Suppression
+  // ---------------------------------------------------------------------------
+  // The mode in force is the register value of the cycle before, and the
+  // reset value in the first cycle after reset.
+  logic [1:0] mode_force_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) mode_force_reg <= MODE_RESET;
+    else mode_force_reg <= cfg_mode;
+  end
+
   a_off_no_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_mode == 2'd3 |-> cal_inject == 16'h0)
+  assert property (@(posedge clk) disable iff (!rst_n) mode_force_reg == MODE_OFF |-> cal_inject == 16'h0)
   else $error("strobe while calibration is off");
+
+  a_drain_no_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_draining |-> cal_inject == 16'h0)
+  else $error("strobe while a lead change drains");
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> cal_inject == 16'h0)
+  else $error("strobe while rst_n is low");
+
+  // ---------------------------------------------------------------------------
+  // Entries at mk_ingest
+  // ---------------------------------------------------------------------------
+  // Valid slots name reserved lanes in ascending order, so together with the
+  // count they name exactly the reserved lanes.
+  logic slots_on_mask;
+
+  always_comb begin
+    int previous;
+    previous = -1;
+    slots_on_mask = 1'b1;
+    for (int slot = 0; slot < 3; slot++) begin
+      if (sched_slot_valid[slot]) begin
+        if (!sched_res_mask[sched_slot_lane[4*slot+:4]]) slots_on_mask = 1'b0;
+        if (int'(sched_slot_lane[4*slot+:4]) <= previous) slots_on_mask = 1'b0;
+        previous = int'(sched_slot_lane[4*slot+:4]);
+      end
+    end
+  end
 
   a_slots_match_mask :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
@@ -67,6 +111,10 @@ module mk_calsched_sva (
       sched_slot_valid == 3'b000 || sched_slot_valid == 3'b001 ||
       sched_slot_valid == 3'b011 || sched_slot_valid == 3'b111)
   else $error("slots not filled from slot 0");
+
+  a_slots_on_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_on_mask)
+  else $error("slot lanes not the reserved lanes in ascending order");
 
 endmodule
 

@@ -53,8 +53,22 @@ module tb_mk_calsched;
     logic [31:0] phase[3];
   } entry_t;
 
-  entry_t        line          [longint];
+  // Register values after reset
+  localparam logic [5:0] MSIGMA_RESET = 6'd7;
+  localparam logic [5:0] LEAD_RESET = 6'd0;
+  localparam logic [1:0] MODE_RESET = 2'd0;
+  localparam logic [31:0] REF_FREQ_RESET = 32'h0980_0000;
+  localparam logic [11:0] REF_AMP_RESET = 12'h400;
+  localparam logic [31:0] TRIM_PHASE_RESET = 32'h0;
+
+  entry_t        line           [longint];
   longint        cycle;
+  logic   [ 5:0] force_msigma;
+  logic   [ 5:0] force_lead;
+  logic   [ 1:0] force_mode;
+  logic   [31:0] force_freq;
+  logic   [11:0] force_amp;
+  logic   [31:0] force_trim;
   longint        next_instant;
   longint        last_instant;
   int            msigma_prev;
@@ -70,6 +84,14 @@ module tb_mk_calsched;
   longint        strobes;
   longint        reserved_seen;
   longint        drains;
+  longint        second_drains;
+  longint        jumps;
+  longint        restarts;
+  longint        reads_by_lead  [3];
+  longint        off_instants;
+  longint        drain_instants;
+  longint        reset_cycles;
+  int            changes_seen   [int];
 
   function automatic int cos_quarter_ref(int r);
     return int'($floor(131071.0 * $cos(PI / 2.0 * r / 1024.0) + 0.5));
@@ -115,26 +137,45 @@ module tb_mk_calsched;
     drain_end    = 0;
     clear_point  = 0;
     last_strobe  = -1000;
+    force_msigma = MSIGMA_RESET;
+    force_lead   = LEAD_RESET;
+    force_mode   = MODE_RESET;
+    force_freq   = REF_FREQ_RESET;
+    force_amp    = REF_AMP_RESET;
+    force_trim   = TRIM_PHASE_RESET;
   endfunction
 
+  // Key of a Msigma change: lead in force, old and new value, and the offset
+  // of the pending instant from the first sample of the block
+  function automatic int change_key(int lead, int from, int to, int offset);
+    return ((lead * 64 + from) * 64 + to) * 64 + offset;
+  endfunction
+
+  // The settings in force for a cycle are the inputs of the cycle before, so
+  // the model takes them at the end of every cycle it evaluates.
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
+      reset_cycles++;
+      if (cal_inject !== 16'h0) fail($sformatf("cal_inject %h while rst_n is low", cal_inject));
     end else begin
       longint base;
       int m;
       int hits[$];
       bit suppress;
+      bit drain_ended;
       entry_t now;
       entry_t expect_entry;
       longint source;
 
       hits.delete();
       base = 16 * cycle;
-      m = int'(cfg_msigma);
+      m = int'(force_msigma);
 
       // Sequence
       if (cycle > 0 && m != msigma_prev) begin
+        changes_seen[change_key(lead_force, msigma_prev, m, int'(next_instant-base))] = 1;
+        restarts++;
         next_instant = (last_instant < 0) ? base : last_instant + longint'(m);
         if (next_instant < base) next_instant = base;
       end
@@ -147,23 +188,29 @@ module tb_mk_calsched;
 
       // Lead change. The drain ends by taking the lead written when it began,
       // and LEAD is sampled again in that cycle.
+      drain_ended = 1'b0;
       if (draining && cycle == drain_end) begin
         draining    = 1'b0;
         lead_force  = lead_new;
         clear_point = cycle;
+        drain_ended = 1'b1;
       end
-      if (!draining && int'(cfg_lead) != lead_force) begin
+      if (!draining && int'(force_lead) != lead_force) begin
         if (lead_force == 0) begin
-          lead_force  = int'(cfg_lead);
+          lead_force  = int'(force_lead);
           clear_point = cycle;
+          jumps++;
         end else begin
           draining  = 1'b1;
-          lead_new  = int'(cfg_lead);
+          lead_new  = int'(force_lead);
           drain_end = cycle + longint'(lead_force);
           drains++;
+          if (drain_ended) second_drains++;
         end
       end
-      suppress  = draining || (cfg_mode == 2'd3);
+      suppress = draining || (force_mode == 2'd3);
+      if (draining) drain_instants += hits.size();
+      else if (force_mode == 2'd3) off_instants += hits.size();
 
       // Entry of this cycle
       now.mask  = '0;
@@ -172,7 +219,7 @@ module tb_mk_calsched;
         foreach (hits[k]) begin
           now.mask[hits[k]] = 1'b1;
           now.lane[k] = hits[k];
-          now.phase[k] = phase + 32'(hits[k]) * cfg_ref_freq + cfg_trim_phase;
+          now.phase[k] = phase + 32'(hits[k]) * force_freq + force_trim;
           now.count++;
           if (16 * cycle + hits[k] - last_strobe < min_spacing)
             min_spacing = int'(16 * cycle + hits[k] - last_strobe);
@@ -189,12 +236,13 @@ module tb_mk_calsched;
       if (source >= clear_point && line.exists(source)) expect_entry = line[source];
       if (line.exists(cycle - 80)) line.delete(cycle - 80);
       reserved_seen += expect_entry.count;
+      if (expect_entry.count > 0) reads_by_lead[(lead_force>2)?2 : lead_force]++;
 
       // Compare
       if (cal_inject !== now.mask)
         fail($sformatf("cal_inject %h, expected %h", cal_inject, now.mask));
-      if (cal_dac_word !== dac_ref(phase, cfg_ref_amp))
-        fail($sformatf("dac %h, expected %h", cal_dac_word, dac_ref(phase, cfg_ref_amp)));
+      if (cal_dac_word !== dac_ref(phase, force_amp))
+        fail($sformatf("dac %h, expected %h", cal_dac_word, dac_ref(phase, force_amp)));
       if (lead_draining !== draining)
         fail($sformatf("lead_draining %b, expected %b", lead_draining, draining));
       if (sched_res_mask !== expect_entry.mask)
@@ -210,8 +258,16 @@ module tb_mk_calsched;
         end
       end
 
-      phase = phase + (cfg_ref_freq << 4);
+      phase = phase + (force_freq << 4);
       cycle++;
+
+      // Settings in force for the next cycle
+      force_msigma = cfg_msigma;
+      force_lead   = cfg_lead;
+      force_mode   = cfg_mode;
+      force_freq   = cfg_ref_freq;
+      force_amp    = cfg_ref_amp;
+      force_trim   = cfg_trim_phase;
     end
   end
 
@@ -228,19 +284,63 @@ module tb_mk_calsched;
     return 6'(7 + 2 * $urandom_range(28));
   endfunction
 
-  // Msigma change from one value to another at every residue of the block
-  // index modulo the old value.
+  // Offset of the pending instant of the next cycle from its first sample,
+  // while the Msigma in force stays at m. A write made now is in force from
+  // that cycle.
+  function automatic int pending_offset(int m);
+    return int'(((next_instant - 16 * (cycle + 1)) % m + m) % m);
+  endfunction
+
+  // Msigma change from one value to another at every offset of the pending
+  // instant, which covers every residue of the block index modulo the old value
   task automatic msigma_sweep(int from, int to);
     for (int residue = 0; residue < from; residue++) begin
       cfg_msigma = 6'(from);
       step($urandom_range(3, 12));
-      while ((cycle + 1) % from != residue) step();
+      while (pending_offset(from) != residue) step();
       cfg_msigma = 6'(to);
-      step($urandom_range(1, 8));
+      step($urandom_range(2, 8));
     end
   endtask
 
+  // Every offset of a Msigma change seen by the model at the given lead
+  function automatic bit sweep_covered(int lead, int from, int to);
+    for (int offset = 0; offset < from; offset++) begin
+      if (!changes_seen.exists(change_key(lead, from, to, offset))) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+
+  task automatic check_coverage();
+    int pairs[4][2] = '{'{7, 9}, '{9, 7}, '{63, 7}, '{7, 7}};
+    foreach (pairs[i]) begin
+      if (pairs[i][0] == pairs[i][1]) continue;
+      foreach (sweep_leads[k]) begin
+        if (!sweep_covered(sweep_leads[k], pairs[i][0], pairs[i][1]))
+          fail($sformatf(
+               "Msigma %0d to %0d at lead %0d not seen at every offset",
+               pairs[i][0],
+               pairs[i][1],
+               sweep_leads[k]
+               ));
+      end
+    end
+    if (second_drains == 0) fail("no drain started as another ended");
+    if (jumps == 0) fail("no lead change from lead 0");
+    if (off_instants == 0) fail("no instant suppressed by the off mode");
+    if (drain_instants == 0) fail("no instant suppressed by a drain");
+    foreach (reads_by_lead[k]) begin
+      if (reads_by_lead[k] == 0) fail($sformatf("no entry read at lead class %0d", k));
+    end
+    if (reset_cycles < 6) fail("reset checks not run");
+  endtask
+
+  int sweep_leads[2] = '{0, 5};
   logic [5:0] lead_steps[8] = '{6'd1, 6'd2, 6'd0, 6'd3, 6'd63, 6'd1, 6'd0, 6'd17};
+  longint total_cycles;
+
+  always @(posedge clk) if (rst_n) total_cycles++;
 
   initial begin
     int seed;
@@ -251,14 +351,22 @@ module tb_mk_calsched;
     strobes        = 0;
     reserved_seen  = 0;
     drains         = 0;
-    cfg_msigma     = 6'd7;
+
+    // Inputs away from the reset values, so cycle 0 runs on the reset values
+    // and cycle 1 on these
+    cfg_msigma     = 6'd9;
     cfg_lead       = 6'd0;
+    cfg_mode       = 2'd3;
+    cfg_ref_freq   = 32'h3400_0000;
+    cfg_ref_amp    = 12'h7FF;
+    cfg_trim_phase = 32'h1234_5678;
+    step(4);
+    rst_n = 1'b1;
+    step(2);
     cfg_mode       = 2'd0;
     cfg_ref_freq   = 32'h0980_0000;
     cfg_ref_amp    = 12'h400;
     cfg_trim_phase = 32'h0;
-    step(4);
-    rst_n = 1'b1;
 
     // Msigma changes of the design review at every residue, lead 0 and 5
     msigma_sweep(7, 9);
@@ -282,6 +390,16 @@ module tb_mk_calsched;
     step(5);
     cfg_lead = 6'd9;
     step(40);
+
+    // A write in the last cycle of a drain, and one in the cycle it ends
+    cfg_lead = 6'd6;
+    step(2);
+    cfg_lead = 6'd2;
+    step(8);
+    cfg_lead = 6'd3;
+    step(1);
+    cfg_lead = 6'd1;
+    step(20);
 
     // Calibration off
     cfg_mode = 2'd3;
@@ -310,8 +428,25 @@ module tb_mk_calsched;
     rst_n = 1'b1;
     step(300);
 
-    $display("cycles %0d, strobes %0d, reserved at ingest %0d, drains %0d, min spacing %0d", cycle,
-             strobes, reserved_seen, drains, min_spacing);
+    // One-cycle reset in the middle of a drain, other settings held away
+    // from their reset values
+    cfg_msigma = 6'd11;
+    cfg_ref_freq = 32'h3400_0000;
+    cfg_trim_phase = 32'h8000_0001;
+    cfg_lead = 6'd30;
+    step(45);
+    rst_n = 1'b0;
+    step();
+    rst_n = 1'b1;
+    step(200);
+
+    check_coverage();
+    $display("cycles %0d, strobes %0d, reserved at ingest %0d, Msigma changes %0d", total_cycles,
+             strobes, reserved_seen, restarts);
+    $display("drains %0d (%0d started as one ended), jumps from lead 0 %0d, min spacing %0d",
+             drains, second_drains, jumps, min_spacing);
+    $display("entries read at lead 0, 1, 2+: %0d %0d %0d, suppressed off %0d, by drain %0d",
+             reads_by_lead[0], reads_by_lead[1], reads_by_lead[2], off_instants, drain_instants);
     if (min_spacing < 7) fail("instants closer than 7 samples");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED %0d mismatches", errors);

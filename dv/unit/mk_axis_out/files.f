@@ -2,4 +2,5 @@
 rtl/mk_ram_1r1w.v
 rtl/mk_axis_out.v
 dv/sva/mk_axis_out_sva.sv
+dv/formal/mk_axis_out_sva_extra.sv
 dv/unit/mk_axis_out/tb_mk_axis_out.sv

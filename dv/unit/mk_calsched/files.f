@@ -2,4 +2,5 @@
 rtl/mk_ram_1r1w.v
 rtl/mk_calsched.v
 dv/sva/mk_calsched_sva.sv
+dv/formal/mk_calsched_sva_extra.sv
 dv/unit/mk_calsched/tb_mk_calsched.sv

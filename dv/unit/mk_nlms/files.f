@@ -9,4 +9,5 @@ rtl/mk_nlms.v
 dv/sva/mk_guard_sva.sv
 dv/sva/mk_farrow_est_sva.sv
 dv/sva/mk_nlms_sva.sv
+dv/formal/mk_nlms_sva_extra.sv
 dv/unit/mk_nlms/tb_mk_nlms.sv

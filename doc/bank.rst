@@ -80,15 +80,15 @@ serves the last request.
 3.1 Snapshot
 ------------
 
-In the start cycle ``S`` the source is chosen by ``cfg_mode(S)``: the live
-estimator state (``est_alpha``, ``est_beta``, ``est_phi``) in auto and freeze
-mode, the staging registers (``cfg_stage_*``) in manual and off mode. Every
-value is clamped to ``[-LIMIT, +LIMIT]`` with ``ALPHA_LIMIT``, ``BETA_LIMIT``
-and ``PHI_LIMIT`` of ``rtl/mk_defs.vh``, which leaves estimator values
-unchanged and keeps staged values inside the range the derived terms are
-sized for. The clamped values are written as the raw snapshot of the inactive
-bank at the end of cycle ``S``. ``cfg_model(S)`` and ``cfg_cm_remove(S)`` are
-held for the whole commit.
+In the start cycle ``S`` the source is chosen by ``cfg_mode(S)``. It is the
+live estimator state (``est_alpha``, ``est_beta``, ``est_phi``) in auto and
+freeze mode, and the staging registers (``cfg_stage_*``) in manual and off
+mode. Every value is clamped to ``[-LIMIT, +LIMIT]`` with ``ALPHA_LIMIT``,
+``BETA_LIMIT`` and ``PHI_LIMIT`` of ``rtl/mk_defs.vh``, which leaves estimator
+values unchanged and keeps staged values inside the range the derived terms
+are sized for. The clamped values are written as the raw snapshot of the
+inactive bank at the end of cycle ``S``. ``cfg_model(S)`` and
+``cfg_cm_remove(S)`` are held for the whole commit.
 
 In manual and off mode ``est_load`` is high in cycle ``S`` with the clamped
 staging values on ``est_load_alpha``, ``est_load_beta`` and ``est_load_phi``,
@@ -164,7 +164,7 @@ inside the input range above.
 ================
 
 A commit that starts in cycle ``S`` works through 32 items, two for each
-sub-ADC: item ``2k`` computes ``g_k`` and ``o_k``, item ``2k+1`` computes
+sub-ADC. Item ``2k`` computes ``g_k`` and ``o_k``, and item ``2k+1`` computes
 ``hinv_k`` and the ``hp_l``. One item enters the pipeline each clock, so one
 divider serves the whole commit. The cycles at which the inactive bank
 changes are listed below.
@@ -175,8 +175,8 @@ changes are listed below.
    * - Cycle
      - Action
    * - ``S``
-     - start; raw snapshot written at the end of the cycle, ``est_load`` in
-       manual and off mode
+     - start, raw snapshot written at the end of the cycle, and ``est_load``
+       high in manual and off mode
    * - ``S+1``
      - ``bm`` and ``pm`` formed
    * - ``S+2+j``
@@ -228,7 +228,7 @@ can start as soon as it is requested.
 ========
 
 The boundary of mk_pbank is that of the Datapath and Unit Contract, section
-6.2, with the bank vectors of section 6.1.
+6.2, with the bank vectors of section 6.1. Its outputs are listed below.
 
 .. list-table:: mk_pbank outputs
    :header-rows: 1

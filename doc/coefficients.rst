@@ -13,15 +13,15 @@ two in canonical signed digit form, so that every fixed multiply is a few
 shifted adds. The estimator tables feed a serial multiply and are plain
 rounded integers.
 
-The script writes three files, each marked as generated on its first line:
+The script writes three files, each marked as generated on its first line.
 
-* ``rtl/mk_coeffs.vh``: the tables as flat localparam vectors, tap ``d`` of a
-  table of half-length ``H`` at bits ``(d+H)*24 +: 24``, plus the number of
-  nonzero digits of each SOPOT table (``<NAME>_DIGITS``).
-* ``rtl/mk_cos_table.vh``: the function ``cos_quarter``, which returns
+* ``rtl/mk_coeffs.vh`` holds the tables as flat localparam vectors, with tap
+  ``d`` of a table of half-length ``H`` at bits ``(d+H)*24 +: 24``, and the
+  number of nonzero digits of each SOPOT table (``<NAME>_DIGITS``).
+* ``rtl/mk_cos_table.vh`` holds the function ``cos_quarter``, which returns
   ``round(131071*cos(pi/2*index/1024))`` for ``index`` 0 to 1024.
-* ``dv/model/coeff_table.py``: the same integers as Python lists, index
-  ``d + H``, and ``COS_QUARTER``.
+* ``dv/model/coeff_table.py`` holds the same integers as Python lists, at
+  index ``d + H``, and ``COS_QUARTER``.
 
 ``make coeffs-check`` runs the script with ``--check``. It parses the committed
 ``rtl/mk_coeffs.vh`` and ``rtl/mk_cos_table.vh``, recomputes every frequency
@@ -85,12 +85,13 @@ quantization.
 -----------------
 
 ``C_1`` to ``C_3`` approximate ``F(e^jw, phi)/F(e^jw, 0) - 1`` over the same
-grid, with ``F`` the first-order bandwidth model of the Tsui and Chan paper
-(section VI-B, eq. 45) for M = 16. A guard band from 0.82 pi to pi carries
-weight 0.01 so that the taps stay bounded, because without it the fit places
-taps of up to 24 there. The model holds an echo at 16 samples whose second
-term at 32 samples lies outside 33 taps, so the error cannot reach the timing
-bank's bound.
+grid, with ``F`` the first-order bandwidth model of the method paper (Tsui and
+Chan, "A Novel Iterative Structure for Online Calibration of M-Channel
+Time-Interleaved ADCs", section VI-B, eq. 45) for M = 16. A guard band from
+0.82 pi to pi carries weight 0.01 so that the taps stay bounded, because
+without it the fit places taps of up to 24 there. The model holds an echo at
+16 samples whose second term at 32 samples lies outside 33 taps, so the error
+cannot reach the timing bank's bound.
 
 3.3 Low-pass filter
 -------------------
@@ -154,10 +155,11 @@ response error over ``|w| <= 0.8 pi``, and over ``|phi| <= 0.1`` for the VDFs.
 The estimator errors are relative to ``|F(w, 0)|`` instead, and the first of
 them covers only the reference band of section 3.5. The timing bank meets
 1e-4 (-80 dB, below half an LSB of a 12-bit full-scale sine), which keeps its
-model error under the -80 dBFS spur limit of target 1. Four
-signed digits limit ``LPF_Q`` to about 1e-3. The convergence study shows that
-this costs at most 0.4 dB of SNDR with 12-bit samples against the same
-form with unquantized taps (sections 3 and 5 there).
+model error under the -80 dBFS spur limit of the accuracy target (Merak-TIADC
+requirements, target 1). Four signed digits limit ``LPF_Q`` to about 1e-3.
+Merak-TIADC Convergence Study, sections 3 and 5, shows that this costs at most
+0.4 dB of SNDR with 12-bit samples against the same form with unquantized
+taps.
 
 .. list-table:: Error bounds
    :header-rows: 1

@@ -1,6 +1,6 @@
-=====================================
+======================================
 Merak-TIADC Datapath and Unit Contract
-=====================================
+======================================
 
 1. Conventions
 ==============
@@ -27,7 +27,7 @@ exact integers, so the order of additions inside a unit is free.
    * - ``rnd(v, s)``
      - ``(v + 2^(s-1)) >>> s``, round half up, arithmetic shift
    * - ``satW(v)``
-     - ``v`` clamped to ``[-2^(W-1), 2^(W-1)-1]``; the sample is marked
+     - ``v`` clamped to ``[-2^(W-1), 2^(W-1)-1]``, and the sample is marked
        clipped when the clamp changes the value
    * - ``cos_t(i)``
      - for ``i`` in 0..4095 with ``q = i[11:10]`` and ``r = i[9:0]``:
@@ -190,10 +190,10 @@ NCO. ``P(0) = 0`` and ``P(c+1) = (P(c) + 16*F(c)) mod 2^32``, where ``F`` is
 Sequence. The sequence holds reserved instants as absolute sample indices
 ``16*c + l``. The first is sample 0 of cycle 0, and each next instant is the
 previous one plus the Msigma in force. When the Msigma in force for cycle
-``c`` differs from that of cycle ``c-1``,
-the pending instant is replaced by the first sample ``n >= 16*c`` with
-``n >= r_last + M_new``, where ``r_last`` is the last instant of the sequence
-before cycle ``c``. Writing the current value is no change.
+``c`` differs from that of cycle ``c-1``, the pending instant is replaced by
+the first sample ``n >= 16*c`` with ``n >= r_last + M_new``, where ``r_last``
+is the last instant of the sequence before cycle ``c``. Writing the current
+value is no change.
 
 Suppression. An instant of cycle ``c`` is strobed and reserved only if the
 parameter control mode in force for cycle ``c`` is not off and no lead change
@@ -227,15 +227,16 @@ bank named by ``TAG_BANK``::
    x = sat18((c * g + o) >>> 13)
 
 Reserved lanes and invalid blocks give ``x = 0``. A clamp sets the lane's
-``TAG_CLIP`` bit. Latency ``LAT_OGCORR``. This output is ``y`` of every stage.
+``TAG_CLIP`` bit. The latency is ``LAT_OGCORR``, and this output is ``y`` of
+every stage.
 
 4.4 mk_gsi_stage
 ----------------
 
 Stage ``s`` (1 to 6) is active for a block when the block is valid and its
 ``TAG_ITER >= s`` (7 counts as 6). An inactive valid block passes ``x`` and
-``y`` unchanged. An invalid block leaves as zero. Latency ``LAT_STAGE`` in
-every case.
+``y`` unchanged. An invalid block leaves as zero. The latency is
+``LAT_STAGE`` in every case.
 
 Let ``X[n]`` be the stage's input ``x`` with samples of invalid blocks set to
 zero, and ``RES[n]`` true when sample ``n`` belongs to a valid block and its
@@ -257,12 +258,14 @@ earlier samples are taken, because their windows end before ``n + 51`` and add
 no lookahead. ``R`` of a sample in a neighbouring block follows that block's
 own form.
 
-This differs from the architecture, which applies the low-pass prefilter of
-the paper's eq. 39 and 40 through ``LPF_W``. That correction moves each earlier
-reserved sample by only ``1 - w[0]`` of its Pass 1 step. The convergence study
-(Convergence Study, section 9) shows it 2.6 dB short of the sequential aGSI at
-Msigma 9 with 12-bit samples, against 0.4 dB for the form above, which needs
-the same hardware. ``LPF_W`` stays in the table for the study.
+This differs from the accelerated form of the method paper (Tsui and Chan,
+"A Novel Iterative Structure for Online Calibration of M-Channel
+Time-Interleaved ADCs", section V-C, eq. 39 and 40), which applies the
+low-pass prefilter ``LPF_W``. That correction moves each earlier reserved
+sample by only ``1 - w[0]`` of its Pass 1 step. Merak-TIADC Convergence Study,
+section 9, shows it 2.6 dB short of the sequential aGSI at Msigma 9 with
+12-bit samples, against 0.4 dB for the form above, which needs the same
+hardware. ``LPF_W`` stays in the table for the study.
 
 Pass 2 runs for every observed sample ``n`` of sub-ADC ``k``, with ``C_l`` the
 timing or bandwidth subfilter chosen by ``TAG_MODEL`` and ``hinv``, ``hp_l``
@@ -289,8 +292,8 @@ In the bandwidth model (``TAG_MODEL`` = 1)::
    out[n] = sat16(rnd(sum_{d=-16..16} BWEQ_E[d] * X[n-d], 21))
 
 and ``TAG_WINV`` is set when block ``b-1`` or ``b+1`` is invalid. In the timing
-model ``out[n] = sat16(rnd(x[n], 1))``. A clamp sets ``TAG_CLIP``. Latency
-``LAT_BWEQ``.
+model ``out[n] = sat16(rnd(x[n], 1))``. A clamp sets ``TAG_CLIP``. The latency
+is ``LAT_BWEQ``.
 
 4.6 mk_axis_out
 ---------------
@@ -298,7 +301,7 @@ model ``out[n] = sat16(rnd(x[n], 1))``. A clamp sets ``TAG_CLIP``. Latency
 Each valid block becomes one beat. ``TDATA`` lane ``k`` is bits
 ``16k+15:16k``. ``TUSER`` holds ``TAG_RES`` (reconstructed), ``TAG_CLIP``, the
 overflow flag, ``TAG_WINV`` and ``TAG_EVT`` at the ``TUSER_*`` positions. The
-FIFO behaviour is specified in the interface specification, section 5.
+FIFO behaviour is specified in the Interface Specification, section 5.
 
 5. Calibration Path
 ===================
@@ -306,8 +309,9 @@ FIFO behaviour is specified in the interface specification, section 5.
 The exact estimator and guard arithmetic, with the cycle at which each
 reserved sample reads and writes parameters, is given in the Estimator
 specification (``doc/estimator.rst``), and the commit arithmetic and timing in
-the Parameter Bank specification (``doc/bank.rst``). The equations are those
-of the architecture.
+the Parameter Bank specification (``doc/bank.rst``). The estimator equations
+follow the method paper (Tsui and Chan, section IV) and are summarized below
+with the commit arithmetic.
 
 * ``e = sigma - sigma_hat`` with ``sigma = c*2^-11`` the reserved code.
 * ``u_l = A*(Re{G_l}*cos(theta) - Im{G_l}*sin(theta))``, ``G_l`` the response
@@ -333,7 +337,7 @@ vectors place lane ``k`` at bits ``k*W +: W``, and slot vectors place slot
 6.1 Signal-path units
 ---------------------
 
-The signal-path units connect as follows.
+The ports of the signal-path units are listed below.
 
 .. list-table:: mk_ingest
    :header-rows: 1
@@ -448,10 +452,10 @@ cycles after the block left mk_ingest.
 ---------------------
 
 mk_farrow_est, mk_nlms and mk_guard form the estimator, whose internal
-connections are given in the Estimator specification.
-mk_pbank holds the banks. Their connections to the rest of the block are fixed
-here. Configuration inputs carry the register fields of the interface
-specification under the name ``cfg_<field>`` (for example ``cfg_mu`` is
+connections are given in the Estimator specification. mk_pbank holds the
+banks. Their connections to the rest of the block are listed below.
+Configuration inputs carry the register fields of the Interface Specification
+under the name ``cfg_<field>`` (for example ``cfg_mu`` is
 ``MU[17:0]``, ``cfg_mode`` is ``CTRL[1:0]``, ``cfg_model`` is ``CTRL[2]``).
 
 .. list-table:: Estimator boundary (mk_farrow_est, mk_nlms, mk_guard)
@@ -484,7 +488,7 @@ specification under the name ``cfg_<field>`` (for example ``cfg_mu`` is
    * - ``est_load``, ``est_load_alpha``, ``est_load_beta``, ``est_load_phi``
      - in
      - 1, 16x24 each
-     - manual load from mk_pbank; in-flight updates are cancelled
+     - manual load from mk_pbank, which cancels in-flight updates
    * - ``est_alpha``, ``est_beta``, ``est_phi``
      - out
      - 16x24 each
@@ -591,4 +595,4 @@ word with 20 fraction bits, and tap ``d`` of a table of half-length ``H`` sits
 at bits ``(d+H)*24 +: 24`` of a flat vector. The tables are ``VDF_T_C1..3``
 and ``VDF_B_C1..3`` (33 taps), ``LPF_Q`` and ``LPF_W`` (103 taps, ``LPF_Q[0]
 = 0``), ``BWEQ_E`` (33 taps) and ``EST_B_C0..3`` (65 taps). The design and its
-error bounds are described in the Coefficient Design specification.
+error bounds are described in Merak-TIADC Coefficient Design.

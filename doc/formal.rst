@@ -132,7 +132,7 @@ per run.
      - 3
      - pass
      - ``formal``
-   * - A commit request is never lost: a commit that starts after it flips the
+   * - A commit request is never lost. A commit that starts after it flips the
        bank at most 250 clocks after the request (61 + 128 + 61), and
        ``COMMIT_PENDING`` reads 1 until then (``p_served``,
        ``p_pending_seen``, ``p_request_sources``)

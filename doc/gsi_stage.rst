@@ -5,8 +5,8 @@ Merak-TIADC Iteration Stage Microarchitecture
 1. Design
 =========
 
-mk_gsi_stage computes one block-parallel iteration as defined in the datapath
-specification, section 4.4. Pass 1 rebuilds the reserved samples of block
+mk_gsi_stage computes one block-parallel iteration as defined in the Datapath
+and Unit Contract, section 4.4. Pass 1 rebuilds the reserved samples of block
 ``c = b + 1`` as soon as block ``b + 5`` has entered, the aGSI correction is
 added, and Pass 2 then recomputes the observed samples of block ``b`` from the
 window ``b - 1`` to ``b + 1`` with the new reserved values. Every intermediate
@@ -176,9 +176,10 @@ sample and tag bit with a stream that ``gen.py`` computes from the
 specification equations, with the tables cut to the same half-lengths. The
 stimulus covers Msigma changes between 7 and 63, both forms and both models,
 bank changes, iteration counts 0 to 7, valid gaps, saturation of ``Rg``, ``R``,
-``V_l`` and ``x'``, and a reset of one or three clocks in mid-stream. The bound checker
-``dv/sva/mk_gsi_stage_sva.sv`` checks latency and tag pass-through, pass-through
-of inactive blocks and zero output of invalid blocks.
+``V_l`` and ``x'``, and a reset of one or three clocks in mid-stream. The
+bound checker ``dv/sva/mk_gsi_stage_sva.sv`` checks latency and tag
+pass-through, pass-through of inactive blocks and zero output of invalid
+blocks.
 
 8. Synthesis
 ============

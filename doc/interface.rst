@@ -28,8 +28,8 @@ specification (``doc/bank.rst``).
 2. Ports
 ========
 
-The top-level module is ``mk_top``. Lane ``k`` of a lane vector occupies bits
-``k*W +: W``.
+The top-level module is ``mk_top``, and its ports are listed below. Lane ``k``
+of a lane vector occupies bits ``k*W +: W``.
 
 .. list-table:: Top-level ports
    :header-rows: 1
@@ -174,7 +174,8 @@ and starts a second drain if it differs from the lead just taken.
 
 The run-time modes are set in ``CTRL``, ``MSIGMA``, ``MU`` and ``ZETA``. A
 mode written in cycle ``t`` applies from the block at the port in cycle
-``t+1`` on, and never splits a block.
+``t+1`` on, and never splits a block. The table lists each mode with the point
+at which a new value takes effect.
 
 .. list-table:: Modes
    :header-rows: 1
@@ -260,10 +261,9 @@ discarded as below. Once ``m_axis_tvalid`` is high, it stays high and
 
 The ADC cannot be stalled. A 64-beat FIFO absorbs ``m_axis_tready`` low. A
 block is written into the FIFO in cycle ``t + 106`` and offered from cycle
-``t + 107``. The fill level, counting the offered beat, reads in
-``FIFO_LEVEL``. Input and
-output move at most one beat a clock, so a backlog does not drain by itself,
-and the latency of section 3.1 holds only while the FIFO is empty.
+``t + 107``. ``FIFO_LEVEL`` reads the fill level, counting the offered beat.
+Input and output move at most one beat a clock, so a backlog does not drain by
+itself, and the latency of section 3.1 holds only while the FIFO is empty.
 
 A valid block that arrives when 64 beats are held and none is accepted in that
 cycle is an overflow. The arriving beat is dropped and every held beat except
@@ -271,9 +271,10 @@ the one being offered is discarded, which returns the stream to the fixed
 latency. With a continuous stream, ``m_axis_tready`` low for 64 consecutive
 cycles therefore overflows, and 63 cycles do not. ``CMD.DISCARD`` discards the
 held beats in the same way, and with at most one beat held it discards nothing
-and sets no flag. The offered beat is never withdrawn. Every dropped or discarded beat is counted in
-``CNT_OVERFLOW``, and the first beat written after a discard carries the
-overflow flag. An overflow never touches calibration state.
+and sets no flag. The offered beat is never withdrawn. Every dropped or
+discarded beat is counted in ``CNT_OVERFLOW``, and the first beat written after
+a discard carries the overflow flag. An overflow never touches calibration
+state.
 
 5.2 TUSER
 ---------
@@ -327,14 +328,14 @@ register and for an ``MSIGMA`` write of a value that is not odd or lies outside
 Byte strobes apply to every write, including ``CMD`` and ``IRQ_STATUS``, and
 the ``MSIGMA`` check uses the value after the strobes are merged. ``CMD``
 reads as zero without an error, and the word at offset +C of ``STAGE`` and
-``LIVE`` is unmapped. A written value holds from the
-cycle after the access phase, and a ``CMD`` bit acts as a one-cycle pulse in
-that cycle.
+``LIVE`` is unmapped. A written value holds from the cycle after the access
+phase, and a ``CMD`` bit acts as a one-cycle pulse in that cycle.
 
 6.2 Register map
 ----------------
 
-All registers are 32 bits wide. Reset values are in hexadecimal.
+All registers are 32 bits wide. The register map is listed below, with reset
+values in hexadecimal.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -563,8 +564,8 @@ All registers are 32 bits wide. Reset values are in hexadecimal.
      - active bank: +0 o, +4 hinv, +8 hp1, +C hp2 (16:0) and hp3 (30:17)
 
 Signed fields read sign-extended to 32 bits. The guard thresholds are stored
-and read back, and their function is listed in the known issues until it is
-built.
+and read back. Their function is not built yet and is listed in Merak-TIADC
+Known Issues (``doc/known_issues.rst``).
 
 6.3 Simultaneous requests
 -------------------------
@@ -613,7 +614,7 @@ outcome is fixed as follows.
 the sequencer, the NCO, the estimator state (to zero), both banks (to zero
 parameters, so ``g`` and ``hinv`` are 1.0), the registers and the counters.
 Data registers are not reset. While ``rst_n`` is low no port accepts a
-transfer: ``s_apb_pready``, ``m_axis_tvalid``, ``cal_inject`` and ``irq`` are
+transfer. ``s_apb_pready``, ``m_axis_tvalid``, ``cal_inject`` and ``irq`` are
 low, and the ADC input is ignored. Blocks ingested before reset never produce
 beats, and the first beats after reset carry the window-invalid flag until
 their windows hold only blocks ingested after reset.

@@ -10,62 +10,62 @@
 /* -----------------------------------------------------------------------------
  * Register offsets (bytes from the block base)
  * ----------------------------------------------------------------------------- */
-#define MK_TIADC_ID                  0x000u
-#define MK_TIADC_CTRL                0x004u
-#define MK_TIADC_MSIGMA              0x008u
-#define MK_TIADC_LEAD                0x00Cu
-#define MK_TIADC_LANE_DELAY          0x010u
-#define MK_TIADC_MU                  0x014u
-#define MK_TIADC_ZETA                0x018u
-#define MK_TIADC_REF_FREQ            0x01Cu
-#define MK_TIADC_REF_AMP             0x020u
-#define MK_TIADC_TRIM_PHASE          0x024u
-#define MK_TIADC_TRIM_AMP            0x028u
-#define MK_TIADC_COMMIT_INTERVAL     0x02Cu
-#define MK_TIADC_CMD                 0x030u
-#define MK_TIADC_STATUS              0x034u
-#define MK_TIADC_FIFO_LEVEL          0x038u
-#define MK_TIADC_LATENCY             0x03Cu
-#define MK_TIADC_IRQ_STATUS          0x040u
-#define MK_TIADC_IRQ_ENABLE          0x044u
-#define MK_TIADC_OVR_STATUS          0x048u
-#define MK_TIADC_GUARD_CTRL          0x04Cu
-#define MK_TIADC_OUTLIER_MULT        0x050u
-#define MK_TIADC_OUTLIER_FLOOR       0x054u
-#define MK_TIADC_OUTLIER_CEIL        0x058u
-#define MK_TIADC_ACQ_EXIT            0x05Cu
-#define MK_TIADC_OOB_THRESH          0x060u
-#define MK_TIADC_WDOG_MULT           0x064u
-#define MK_TIADC_WDOG_WINDOW         0x068u
-#define MK_TIADC_REJECT_RESTART      0x06Cu
-#define MK_TIADC_CNT_REJ_OVR         0x080u
-#define MK_TIADC_CNT_REJ_INVALID     0x084u
-#define MK_TIADC_CNT_REJ_OUTLIER     0x088u
-#define MK_TIADC_CNT_BUSY_SKIP       0x08Cu
-#define MK_TIADC_CNT_CLAMP           0x090u
-#define MK_TIADC_CNT_FREEZE          0x094u
-#define MK_TIADC_CNT_OVERFLOW        0x098u
-#define MK_TIADC_CNT_OOB             0x09Cu
-#define MK_TIADC_CNT_UPDATE          0x0A0u
-#define MK_TIADC_CNT_COMMIT          0x0A4u
+#define MK_TIADC_ID                        0x000u
+#define MK_TIADC_CTRL                      0x004u
+#define MK_TIADC_MSIGMA                    0x008u
+#define MK_TIADC_LEAD                      0x00Cu
+#define MK_TIADC_LANE_DELAY                0x010u
+#define MK_TIADC_MU                        0x014u
+#define MK_TIADC_ZETA                      0x018u
+#define MK_TIADC_REF_FREQ                  0x01Cu
+#define MK_TIADC_REF_AMP                   0x020u
+#define MK_TIADC_TRIM_PHASE                0x024u
+#define MK_TIADC_TRIM_AMP                  0x028u
+#define MK_TIADC_COMMIT_INTERVAL           0x02Cu
+#define MK_TIADC_CMD                       0x030u
+#define MK_TIADC_STATUS                    0x034u
+#define MK_TIADC_FIFO_LEVEL                0x038u
+#define MK_TIADC_LATENCY                   0x03Cu
+#define MK_TIADC_IRQ_STATUS                0x040u
+#define MK_TIADC_IRQ_ENABLE                0x044u
+#define MK_TIADC_OVR_STATUS                0x048u
+#define MK_TIADC_GUARD_CTRL                0x04Cu
+#define MK_TIADC_OUTLIER_MULT              0x050u
+#define MK_TIADC_OUTLIER_FLOOR             0x054u
+#define MK_TIADC_OUTLIER_CEIL              0x058u
+#define MK_TIADC_ACQ_EXIT                  0x05Cu
+#define MK_TIADC_OOB_THRESH                0x060u
+#define MK_TIADC_WDOG_MULT                 0x064u
+#define MK_TIADC_WDOG_WINDOW               0x068u
+#define MK_TIADC_REJECT_RESTART            0x06Cu
+#define MK_TIADC_CNT_REJ_OVR               0x080u
+#define MK_TIADC_CNT_REJ_INVALID           0x084u
+#define MK_TIADC_CNT_REJ_OUTLIER           0x088u
+#define MK_TIADC_CNT_BUSY_SKIP             0x08Cu
+#define MK_TIADC_CNT_CLAMP                 0x090u
+#define MK_TIADC_CNT_FREEZE                0x094u
+#define MK_TIADC_CNT_OVERFLOW              0x098u
+#define MK_TIADC_CNT_OOB                   0x09Cu
+#define MK_TIADC_CNT_UPDATE                0x0A0u
+#define MK_TIADC_CNT_COMMIT                0x0A4u
 
 /* Per sub-ADC regions, k = 0..15 */
-#define MK_TIADC_SUBADCS             16u
-#define MK_TIADC_STAGE(k)            (0x100u + 16u * (uint32_t)(k))
-#define MK_TIADC_LIVE(k)             (0x200u + 16u * (uint32_t)(k))
-#define MK_TIADC_BANK_A(k)           (0x300u + 16u * (uint32_t)(k))
-#define MK_TIADC_BANK_B(k)           (0x400u + 16u * (uint32_t)(k))
-#define MK_TIADC_DERIVED(k)          (0x500u + 16u * (uint32_t)(k))
+#define MK_TIADC_SUBADCS                   16u
+#define MK_TIADC_STAGE(k)                  (0x100u + 16u * (uint32_t)(k))
+#define MK_TIADC_LIVE(k)                   (0x200u + 16u * (uint32_t)(k))
+#define MK_TIADC_BANK_A(k)                 (0x300u + 16u * (uint32_t)(k))
+#define MK_TIADC_BANK_B(k)                 (0x400u + 16u * (uint32_t)(k))
+#define MK_TIADC_DERIVED(k)                (0x500u + 16u * (uint32_t)(k))
 
 /* Word offsets inside an entry */
-#define MK_TIADC_ENTRY_ALPHA         0x0u  /* STAGE, LIVE, BANK_A, BANK_B */
-#define MK_TIADC_ENTRY_BETA          0x4u
-#define MK_TIADC_ENTRY_PHI           0x8u
-#define MK_TIADC_ENTRY_G             0xCu  /* BANK_A, BANK_B */
-#define MK_TIADC_ENTRY_O             0x0u  /* DERIVED */
-#define MK_TIADC_ENTRY_HINV          0x4u
-#define MK_TIADC_ENTRY_HP1           0x8u
-#define MK_TIADC_ENTRY_HP23          0xCu
+#define MK_TIADC_ENTRY_ALPHA               0x0u  /* STAGE, LIVE, BANK_A, BANK_B */
+#define MK_TIADC_ENTRY_BETA                0x4u
+#define MK_TIADC_ENTRY_PHI                 0x8u
+#define MK_TIADC_ENTRY_G                   0xCu  /* BANK_A, BANK_B */
+#define MK_TIADC_ENTRY_O                   0x0u  /* DERIVED */
+#define MK_TIADC_ENTRY_HINV                0x4u
+#define MK_TIADC_ENTRY_HP1                 0x8u
+#define MK_TIADC_ENTRY_HP23                0xCu
 
 /* -----------------------------------------------------------------------------
  * Reset values

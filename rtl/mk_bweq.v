@@ -16,7 +16,7 @@ module mk_bweq (
 
   localparam integer WIN_LEN = 3 * LANES;
 
-  // Accumulator width from the tap table: the largest sum of products plus
+  // Accumulator width from the tap table. The largest sum of products plus
   // the rounding constant fits, with one spare bit.
   function integer acc_width;
     input integer taps;

@@ -73,7 +73,7 @@ module mk_gsi_stage #(
   localparam integer V_W = 20;
   localparam integer Y_SHIFT = 4;
 
-  // blocks reached before and after the block in work
+  // Blocks reached before and after the block in work
   localparam integer Q_BACK = (LPF_HALF_LENGTH + LANE_COUNT - 1) / LANE_COUNT;
   localparam integer Q_AHEAD = (LPF_HALF_LENGTH + LANE_COUNT - 1) / LANE_COUNT;
   localparam integer V_BACK = (VDF_HALF_LENGTH + LANE_COUNT - 1) / LANE_COUNT;

@@ -20,10 +20,10 @@ module mk_gsi_tap_sum #(
 );
 
   // The samples are X[n-HALF] to X[n-1] and then X[n+1] to X[n+HALF], so the
-  // centre tap is left out. Every tap is split into its non-adjacent-form digits, and
-  // each digit adds one shifted copy of the sample. Rows are kept unsigned by
-  // flipping the sample sign bit, and the offsets this leaves are summed into
-  // one constant row together with the rounding half.
+  // centre tap is left out. Every tap is split into its non-adjacent-form
+  // digits, and each digit adds one shifted copy of the sample. Rows are kept
+  // unsigned by flipping the sample sign bit, and the offsets this leaves are
+  // summed into one constant row together with the rounding half.
 
   // ---------------------------------------------------------------------------
   // Tap digits
@@ -38,7 +38,7 @@ module mk_gsi_tap_sum #(
     end
   endfunction
 
-  // digit_of: shift of digit 'number', or -1; bit 8 marks a negative digit
+  // Shift of digit 'number', or -1. Bit 8 marks a negative digit.
   function integer digit_of;
     input integer value;
     input integer number;
@@ -92,7 +92,7 @@ module mk_gsi_tap_sum #(
     end
   endfunction
 
-  // tap_offset: constant left over by the rows of one tap
+  // Constant left over by the rows of one tap
   function [63:0] tap_offset;
     input integer value;
     integer remaining;

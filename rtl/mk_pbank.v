@@ -46,8 +46,6 @@ module mk_pbank (
 
   // verilator lint_off UNUSEDPARAM
   `include "mk_defs.vh"
-  // verilator lint_on UNUSEDPARAM
-  // verilator lint_off UNUSEDPARAM
   `include "mk_coeffs.vh"
   // verilator lint_on UNUSEDPARAM
 
@@ -313,7 +311,8 @@ module mk_pbank (
         assign write_gain   = write_derived && (write_item == 2 * lane);
         assign write_filter = write_derived && (write_item == 2 * lane + 1);
 
-        // The banks are control state: reset gives the terms of zero parameters
+        // The banks are control state, so reset loads the terms of zero
+        // parameters.
         always @(posedge clk) begin
           if (!rst_n) begin
             alpha_reg[lane*PAR_W+:PAR_W]  <= {PAR_W{1'b0}};
@@ -479,8 +478,8 @@ module mk_pbank (
   reg         [ DIV_W-1:0] f2_den_reg;
 
   wire signed [2*Q1_W-1:0] square;
-  // Products keep full width. The ranges of section 3.3 of the bank
-  // specification bound the bits that are kept.
+  // Products keep full width. The ranges in Merak-TIADC Parameter Bank,
+  // section 3.3, bound the bits that are kept.
   // verilator lint_off UNUSEDSIGNAL
   wire signed [2*Q1_W-1:0] square_round;
   // verilator lint_on UNUSEDSIGNAL

@@ -368,7 +368,7 @@ module tb_mk_calsched;
     cfg_ref_amp    = 12'h400;
     cfg_trim_phase = 32'h0;
 
-    // Msigma changes of the design review at every residue, lead 0 and 5
+    // Msigma changes at every residue, lead 0 and 5
     msigma_sweep(7, 9);
     msigma_sweep(9, 7);
     msigma_sweep(63, 7);

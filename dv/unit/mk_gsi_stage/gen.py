@@ -5,7 +5,9 @@
 """Write random stimulus for one mk_gsi_stage and its expected output.
 
 The expected stream is computed sample by sample from the stage equations of
-the datapath specification (section 4.4), independently of the RTL structure.
+Merak-TIADC Datapath and Unit Contract, section 4.4, independently of the RTL
+structure.
+
 Usage: gen.py BUILD_DIR
 """
 

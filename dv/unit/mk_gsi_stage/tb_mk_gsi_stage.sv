@@ -2,7 +2,9 @@
 // tb_mk_gsi_stage.sv : mk_gsi_stage against the gen.py expected stream
 // =============================================================================
 
-// One configuration of the stage with its own vector files
+// -----------------------------------------------------------------------------
+// Bench of one configuration
+// -----------------------------------------------------------------------------
 module tb_mk_gsi_stage_bench #(
     parameter int    STAGE           = 3,
     parameter int    LANE_COUNT      = 16,
@@ -159,7 +161,7 @@ module tb_mk_gsi_stage_bench #(
     $readmemh({prefix, "_exp_x.hex"}, exp_x, 0, cycles - 1);
     $readmemh({prefix, "_exp_y.hex"}, exp_y, 0, cycles - 1);
 
-    // Cycle c ends at posedge c; the first posedge closes cycle 0.
+    // Cycle c ends at posedge c, and the first posedge closes cycle 0.
     apply(0);
     @(posedge clk);
     #1;
@@ -179,9 +181,9 @@ module tb_mk_gsi_stage_bench #(
 
 endmodule
 
-// =============================================================================
-// Top: the full stage and the reduced layout configuration side by side
-// =============================================================================
+// -----------------------------------------------------------------------------
+// Top with the full and the reduced configuration
+// -----------------------------------------------------------------------------
 module tb_mk_gsi_stage;
 
   localparam int WATCHDOG = 5000;

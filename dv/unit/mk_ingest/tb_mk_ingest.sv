@@ -68,7 +68,7 @@ module tb_mk_ingest;
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
-  // Inputs are recorded per cycle since reset; cycles before reset count as
+  // Inputs are recorded per cycle since reset. Cycles before reset count as
   // invalid with no over-range.
   typedef struct {
     logic [191:0] data;

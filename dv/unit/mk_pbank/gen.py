@@ -2,7 +2,7 @@
 # =============================================================================
 # gen.py : stimulus and expected bank state for tb_mk_pbank
 # =============================================================================
-"""Cycle model of the parameter bank, written from the bank specification.
+"""Cycle model of the parameter bank, written from Merak-TIADC Parameter Bank.
 
 Writes stim.txt (inputs per cycle) and expect.txt (outputs per cycle) into the
 build folder given as the only argument.
@@ -54,7 +54,7 @@ def centre_taps(model):
 
 
 def derive(alpha, beta, phi, model, cm_remove):
-    """Derived terms of one commit, section 3 of the bank specification."""
+    """Derived terms of one commit, Merak-TIADC Parameter Bank, section 3."""
     bm = (sum(beta) >> 4) if cm_remove else 0
     pm = (sum(phi) >> 4) if (cm_remove and model == 0) else 0
     k1, k2, k3 = centre_taps(model)

@@ -241,7 +241,8 @@ module tb_mk_pbank;
           exp_load_beta,
           exp_load_phi
       );
-      // Wide $fscanf results are lost in struct members under this simulator, so read plain variables
+      // Wide $fscanf results are lost in struct members under Verilator, so
+      // they are read into plain variables first.
       for (int b = 0; b < 2; b++) begin
         count += $fscanf(
             expect_file,

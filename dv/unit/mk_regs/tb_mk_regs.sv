@@ -138,7 +138,7 @@ module tb_mk_regs;
   );
 
   // ---------------------------------------------------------------------------
-  // Register map of the interface specification, section 6.2
+  // Register map of Merak-TIADC Interface Specification, section 6.2
   // ---------------------------------------------------------------------------
   typedef enum {
     RW,
@@ -519,7 +519,7 @@ module tb_mk_regs;
     read32(12'h094, 32'hFFFFFFFF);
     write32(12'h030, 32'h4);
     read32(12'h098, 32'h0);
-    // every counter counts its own input
+    // Every counter counts its own input
     inc_rej_ovr = 1;
     inc_rej_invalid = 2;
     inc_rej_outlier = 3;

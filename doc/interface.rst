@@ -174,7 +174,10 @@ and starts a second drain if it differs from the lead just taken.
 
 The run-time modes are set in ``CTRL``, ``MSIGMA``, ``MU`` and ``ZETA``. A
 mode written in cycle ``t`` applies from the block at the port in cycle
-``t+1`` on, and never splits a block. The table lists each mode with the point
+``t+1`` on, and never splits a block. The inject-timeline settings of section
+3.2 apply one clock later, so ``MSIGMA`` and the start and end of injection
+in the off mode follow the inject timeline, while the estimator and the commit
+source follow the mode from cycle ``t+1``. The table lists each mode with the point
 at which a new value takes effect.
 
 .. list-table:: Modes
@@ -185,7 +188,7 @@ at which a new value takes effect.
      - Takes effect
    * - Msigma
      - odd, 7 to 63
-     - next block on the inject timeline
+     - second block on the inject timeline (section 3.2)
    * - Mismatch model
      - timing bank, bandwidth bank with equalizer
      - with the bank committed for it (section 4.2)
@@ -197,7 +200,7 @@ at which a new value takes effect.
      - next update
    * - Parameter control
      - auto, freeze, manual, off
-     - next block
+     - next block, injection on the inject timeline
 
 4.1 Parameter control
 ---------------------

@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : applies each drawn fault to a copy and runs its test
+# =============================================================================
+"""Run every row of dv/mutants/mutants.tsv against the test that must catch it.
+
+Each row is applied to its own copy of the tree under the build folder. Only a
+failing test run counts as a kill. A build error, a vanished line or a
+wall-clock timeout is reported and fails the target, as does a test that
+fails on the clean tree.
+"""
+
+import argparse
+import json
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+from draw_mutants import read_table  # noqa: E402
+
+IGNORED = shutil.ignore_patterns("build", ".git", "__pycache__", ".pytest_cache")
+
+
+def make_copy(target):
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(ROOT, target, ignore=IGNORED, symlinks=True)
+    (target / "build").mkdir()
+    (target / "build/venv").symlink_to((ROOT / "build/venv").resolve())
+
+
+def run_test(tree, test, seed, timeout):
+    """Run one test in a tree; return (status, kind, seconds, log)."""
+    command = [str(ROOT / "build/venv/bin/python"), "scripts/run_tests.py",
+               "--build", "build/ci/test", "--seed", str(seed),
+               "--python", str(ROOT / "build/venv/bin/python"),
+               "--select", test, "--timeout", str(timeout)]
+    start = time.monotonic()
+    with open(tree / "run.log", "w") as log:
+        subprocess.run(command, cwd=tree, stdin=subprocess.DEVNULL, stdout=log,
+                       stderr=subprocess.STDOUT)
+    seconds = time.monotonic() - start
+    results_path = tree / "build/ci/test/results.json"
+    if not results_path.is_file():
+        return "missing", "", seconds, tree / "run.log"
+    results = json.loads(results_path.read_text())
+    if test not in results:
+        return "missing", "", seconds, tree / "run.log"
+    entry = results[test]
+    return entry["status"], entry["kind"], seconds, entry["log"] or "run.log"
+
+
+def apply_row(tree, row):
+    path = tree / row["file"]
+    if not path.is_file():
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/mutants", help="build folder")
+    parser.add_argument("--seed", type=int, default=1, help="Verilator seed")
+    parser.add_argument("--ids", default="", help="row ids to run, comma separated")
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per run, s")
+    args = parser.parse_args()
+
+    build = ROOT / args.build
+    build.mkdir(parents=True, exist_ok=True)
+    rows = read_table(ROOT / "dv/mutants/mutants.tsv")
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        print("ERROR: no mutant rows to run")
+        return 1
+
+    # Clean-tree run of every named test
+    baseline = {}
+    tests = sorted({row["test"] for row in rows if row["test"]})
+    if tests:
+        tree = build / "baseline"
+        make_copy(tree)
+        for test in tests:
+            status, kind, seconds, _ = run_test(tree, test, args.seed, args.timeout)
+            baseline[test] = status
+            print(f"baseline {test}: {status} {kind} ({seconds:.0f} s)", flush=True)
+
+    # One copy per row
+    results = []
+    for row in rows:
+        test = row["test"]
+        if not test:
+            result, detail = "no-test", "test column is empty"
+        elif baseline.get(test) != "PASS":
+            result, detail = "baseline-fail", f"{test} does not pass on the clean tree"
+        else:
+            tree = build / row["id"]
+            make_copy(tree)
+            if not apply_row(tree, row):
+                result, detail = "line-gone", f"{row['file']}:{row['line']} no longer holds the old text"
+            else:
+                status, kind, seconds, log = run_test(tree, test, args.seed, args.timeout)
+                if status == "PASS":
+                    result, detail = "survived", f"{seconds:.0f} s"
+                elif status == "FAIL" and kind == "run":
+                    result, detail = "killed", f"{seconds:.0f} s"
+                elif kind == "timeout":
+                    result, detail = "timeout", f"no kill, see {log}"
+                else:
+                    result, detail = "not-built", f"see {log}"
+        if result == "survived" and row["waiver"]:
+            result = "waived"
+        results.append((row, result, detail))
+        print(f"{row['id']:5} {row['unit']:16} {result:13} {test} {detail}", flush=True)
+
+    # Report table
+    counts = {}
+    for _, result, _ in results:
+        counts[result] = counts.get(result, 0) + 1
+    lines = [f"{'id':5} {'unit':16} {'class':9} {'operator':20} {'test':32} result",
+             "-" * 100]
+    for row, result, detail in results:
+        lines.append(f"{row['id']:5} {row['unit']:16} {row['class']:9} {row['operator']:20} "
+                     f"{row['test'] or '-':32} {result}  {detail}")
+        if row["waiver"]:
+            lines.append(f"{'':5} waiver: {row['waiver']}")
+    summary = ", ".join(f"{counts[key]} {key}" for key in sorted(counts))
+    lines += ["", f"{len(results)} mutants: {summary}"]
+    (build / "report.txt").write_text("\n".join(lines) + "\n")
+    print(f"{len(results)} mutants: {summary}")
+    print(f"report: {(build / 'report.txt').relative_to(ROOT)}")
+
+    survivors = counts.get("survived", 0)
+    waived = counts.get("waived", 0)
+    unrun = sum(counts.get(key, 0) for key in
+                ("no-test", "baseline-fail", "line-gone", "not-built", "timeout"))
+    if survivors > 2:
+        print(f"ERROR: {survivors} survivors without a waiver, at most 2 allowed")
+    if waived > 2:
+        print(f"ERROR: {waived} waived survivors, at most 2 allowed")
+    if unrun:
+        print(f"ERROR: {unrun} rows could not be decided")
+    return 1 if survivors > 2 or waived > 2 or unrun else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

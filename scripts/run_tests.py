@@ -1,0 +1,346 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : coefficient check, model tests and testbench runs
+# =============================================================================
+"""Run the test suite of make test and print one result line per test."""
+
+import argparse
+import fnmatch
+import json
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+
+VERILATOR_FLAGS = [
+    "--binary", "--assert", "--timing", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-O2", "-j", "2",
+]
+
+PASS_MARK = "TEST PASSED"
+FAIL_MARKS = ("TEST FAILED", "%Error")
+
+
+# -----------------------------------------------------------------------------
+# Test collection
+# -----------------------------------------------------------------------------
+class Test:
+    def __init__(self, name, group, plusargs=(), error=None):
+        self.name = name
+        self.group = group
+        self.plusargs = list(plusargs)
+        self.error = error
+        self.status = None
+        self.kind = ""
+        self.detail = ""
+        self.seconds = 0.0
+        self.log = None
+
+
+class Group:
+    def __init__(self, name, kind, directory=None, top=None, file_list=None,
+                 tb_file=None, command=None):
+        self.name = name
+        self.kind = kind
+        self.directory = directory
+        self.top = top
+        self.file_list = file_list
+        self.tb_file = tb_file
+        self.command = command
+        self.tests = []
+
+
+def read_test_lines(path):
+    runs = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = shlex.split(line)
+        if not re.fullmatch(r"[A-Za-z0-9_.-]+", fields[0]):
+            raise ValueError(f"{path}:{number}: bad test name {fields[0]!r}")
+        runs.append((fields[0], fields[1:]))
+    if not runs:
+        raise ValueError(f"{path}: no test lines")
+    return runs
+
+
+def collect(python):
+    groups = []
+
+    # Coefficient tables
+    group = Group("coeffs", "step",
+                  command=[python, "scripts/design_coeffs.py", "--check"])
+    error = None
+    if not (ROOT / "scripts/design_coeffs.py").is_file():
+        error = "scripts/design_coeffs.py is missing"
+    group.tests.append(Test("coeffs", group, error=error))
+    groups.append(group)
+
+    # Python models
+    group = Group("model", "step",
+                  command=[python, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                           "dv/model/tests"])
+    error = None
+    if not (ROOT / "dv/model/tests").is_dir():
+        error = "dv/model/tests is missing"
+    group.tests.append(Test("model", group, error=error))
+    groups.append(group)
+
+    # Unit testbenches
+    unit_root = ROOT / "dv/unit"
+    units = sorted(p for p in unit_root.iterdir() if p.is_dir()) if unit_root.is_dir() else []
+    for directory in units:
+        unit = directory.name
+        group = Group(unit, "sim", directory=directory, top=f"tb_{unit}",
+                      file_list=directory / "files.f",
+                      tb_file=directory / f"tb_{unit}.sv")
+        missing = [p for p in (group.file_list, group.tb_file) if not p.is_file()]
+        if missing:
+            names = ", ".join(str(p.relative_to(ROOT)) for p in missing)
+            group.tests.append(Test(unit, group, error=f"{names} missing"))
+        elif (directory / "tests").is_file():
+            try:
+                for name, plusargs in read_test_lines(directory / "tests"):
+                    group.tests.append(Test(f"{unit}.{name}", group, plusargs))
+            except ValueError as exc:
+                group.tests.append(Test(unit, group, error=str(exc)))
+        else:
+            group.tests.append(Test(unit, group))
+        groups.append(group)
+
+    # Top-level testbench
+    directory = ROOT / "dv/tb"
+    group = Group("top", "sim", directory=directory, top="tb_top",
+                  file_list=directory / "files.f", tb_file=directory / "tb_top.sv")
+    missing = [p for p in (group.file_list, directory / "tests") if not p.is_file()]
+    if missing:
+        names = ", ".join(str(p.relative_to(ROOT)) for p in missing)
+        group.tests.append(Test("top", group, error=f"{names} missing"))
+    else:
+        try:
+            for name, plusargs in read_test_lines(directory / "tests"):
+                group.tests.append(Test(f"top.{name}", group, plusargs))
+        except ValueError as exc:
+            group.tests.append(Test("top", group, error=str(exc)))
+    groups.append(group)
+    return groups
+
+
+def selected(name, patterns):
+    if not patterns:
+        return True
+    for pattern in patterns:
+        if fnmatch.fnmatchcase(name, pattern) or name.split(".")[0] == pattern:
+            return True
+    return False
+
+
+def read_known_failures():
+    path = ROOT / "dv/known_failures.txt"
+    known = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 1)
+            known[fields[0]] = fields[1] if len(fields) > 1 else "no reason given"
+    return known
+
+
+# -----------------------------------------------------------------------------
+# Running
+# -----------------------------------------------------------------------------
+def run_command(command, log_path, timeout):
+    """Run a command from the repository root; return (exit code or None on timeout, seconds)."""
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write("# " + " ".join(shlex.quote(str(c)) for c in command) + "\n")
+        log.flush()
+        process = subprocess.Popen([str(c) for c in command], cwd=ROOT, stdin=subprocess.DEVNULL,
+                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    return code, time.monotonic() - start
+
+
+def last_line(path):
+    lines = [l.strip() for l in path.read_text(errors="replace").splitlines() if l.strip()]
+    return lines[-1] if lines else ""
+
+
+def rel(path):
+    path = Path(path)
+    return path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+
+
+def fail(test, kind, detail):
+    test.status = "FAIL"
+    test.kind = kind
+    test.detail = detail
+
+
+def run_step(group, test, build, timeout):
+    test.log = build / f"{test.name}.log"
+    code, test.seconds = run_command(group.command, test.log, timeout)
+    if code is None:
+        fail(test, "timeout", f"timed out after {timeout} s")
+    elif code != 0:
+        fail(test, "run", f"exit {code}: {last_line(test.log)}")
+    else:
+        test.status = "PASS"
+        test.detail = last_line(test.log)
+
+
+def build_sim(group, build, python, timeout):
+    """Run the optional generator and build the testbench; return an error text or None."""
+    directory = build / group.name
+    directory.mkdir(parents=True, exist_ok=True)
+
+    generator = group.directory / "gen.py"
+    if generator.is_file():
+        code, _ = run_command([python, generator, directory.resolve()],
+                              directory / "gen.log", timeout)
+        if code != 0:
+            return f"gen.py failed, see {rel(directory / 'gen.log')}"
+
+    command = ["verilator"] + VERILATOR_FLAGS + [
+        "--top-module", group.top,
+        "--Mdir", directory / "obj",
+        "-o", group.top,
+        "-f", group.file_list.relative_to(ROOT),
+    ]
+    if group.tb_file.name not in group.file_list.read_text():
+        command.append(group.tb_file.relative_to(ROOT))
+    code, _ = run_command(command, directory / "build.log", timeout)
+    if code is None:
+        return f"build timed out, see {rel(directory / 'build.log')}"
+    if code != 0:
+        return f"build failed, see {rel(directory / 'build.log')}"
+    return None
+
+
+def run_sim(group, test, build, seed, timeout):
+    directory = build / group.name
+    run_name = test.name.split(".", 1)[1] if "." in test.name else "run"
+    test.log = directory / f"{run_name}.log"
+    plusargs = list(test.plusargs)
+    if not any(p.startswith("+verilator+seed+") for p in plusargs):
+        plusargs.insert(0, f"+verilator+seed+{seed}")
+    command = [directory / "obj" / group.top, "+verilator+rand+reset+2",
+               f"+build_dir={directory.resolve()}"] + plusargs
+    code, test.seconds = run_command(command, test.log, timeout)
+
+    text = test.log.read_text(errors="replace").splitlines()
+    passed = any(PASS_MARK in line for line in text)
+    failed = [line.strip() for line in text if any(mark in line for mark in FAIL_MARKS)]
+    if code is None:
+        fail(test, "timeout", f"timed out after {timeout} s")
+    elif failed:
+        fail(test, "run", failed[0][:160])
+    elif code != 0:
+        fail(test, "run", f"exit {code}: {last_line(test.log)[:160]}")
+    elif not passed:
+        fail(test, "run", f"no '{PASS_MARK}' line")
+    else:
+        test.status = "PASS"
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/ci/test", help="build folder")
+    parser.add_argument("--seed", type=int, default=1, help="Verilator seed (non-zero)")
+    parser.add_argument("--python", default=sys.executable, help="Python of the project venv")
+    parser.add_argument("--select", default="", help="test names or patterns, comma or space separated")
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per run, s")
+    parser.add_argument("--build-timeout", type=int, default=1200, help="wall-clock limit per build, s")
+    args = parser.parse_args()
+
+    build = (ROOT / args.build) if not Path(args.build).is_absolute() else Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    patterns = [p for p in re.split(r"[,\s]+", args.select) if p]
+    known = read_known_failures()
+
+    groups = collect(args.python)
+    tests = [t for g in groups for t in g.tests if selected(t.name, patterns)]
+    if not tests:
+        print(f"ERROR: no test matches '{args.select}'")
+        return 1
+
+    for group in groups:
+        chosen = [t for t in group.tests if t in tests]
+        if not chosen:
+            continue
+        pending = [t for t in chosen if t.error is None]
+        for test in chosen:
+            if test.error is not None:
+                fail(test, "build", test.error)
+        if group.kind == "sim" and pending:
+            start = time.monotonic()
+            error = build_sim(group, build, args.python, args.build_timeout)
+            print(f"{'BUILD':6} {group.name:40} {time.monotonic() - start:7.1f} s  "
+                  f"{'failed' if error else 'done'}", flush=True)
+            if error:
+                for test in pending:
+                    fail(test, "build", error)
+                pending = []
+        for test in pending:
+            if group.kind == "step":
+                run_step(group, test, build, args.timeout)
+            else:
+                run_sim(group, test, build, args.seed, args.timeout)
+        for test in chosen:
+            report(test, known)
+
+    # Summary
+    passed = sum(1 for t in tests if t.status == "PASS")
+    failed = len(tests) - passed
+    unexpected = [t for t in tests if t.status == "FAIL" and t.name not in known]
+    xfail = sum(1 for t in tests if t.status == "FAIL" and t.name in known)
+    xpass = sum(1 for t in tests if t.status == "PASS" and t.name in known)
+    names = {t.name for g in groups for t in g.tests}
+    for name in sorted(set(known) - names):
+        print(f"NOTE   {name} is listed in dv/known_failures.txt but no such test exists")
+
+    results = {t.name: {"status": t.status, "kind": t.kind, "known": t.name in known,
+                        "seconds": round(t.seconds, 1), "detail": t.detail,
+                        "log": str(rel(t.log)) if t.log else ""} for t in tests}
+    (build / "results.json").write_text(json.dumps(results, indent=2) + "\n")
+
+    print(f"known failures: {xfail} XFAIL, {xpass} XPASS; unexpected failures: {len(unexpected)}")
+    summary = f"{passed} passed, {failed} failed"
+    (build / "summary.txt").write_text(summary + "\n")
+    print(summary)
+    return 1 if unexpected else 0
+
+
+def report(test, known):
+    if test.status == "PASS":
+        label = "XPASS" if test.name in known else "PASS"
+    else:
+        label = "XFAIL" if test.name in known else "FAIL"
+    line = f"{label:6} {test.name:40} {test.seconds:7.1f} s  {test.detail}"
+    if test.status == "FAIL" and test.log:
+        line += f"  [{rel(test.log)}]"
+    if test.name in known:
+        line += f"  (known: {known[test.name]})"
+    print(line.rstrip(), flush=True)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

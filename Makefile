@@ -293,11 +293,15 @@ mutants: $(VENV_STAMP)
 	$(VENV_PYTHON) scripts/run_mutants.py --build $(BUILD)/mutants --seed $(SEED)
 
 # -----------------------------------------------------------------------------
-# Checks not built yet
+# Formal proofs and coverage
 # -----------------------------------------------------------------------------
-coverage formal:
+formal:
+	@$(call require_tools,sby $(YOSYS) yices-smt2)
+	dv/formal/run_formal.sh $(abspath $(BUILD)/formal)
+
+coverage:
 	@echo "ERROR: make $@ is not built yet"
 	@exit 1
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/ci $(BUILD)/syn $(BUILD)/mutants
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/ci $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal

@@ -5,6 +5,7 @@
 """Run the test suite of make test and print one result line per test."""
 
 import argparse
+import concurrent.futures
 import fnmatch
 import json
 import os
@@ -232,7 +233,7 @@ def build_sim(group, build, python, timeout):
     return None
 
 
-def run_sim(group, test, build, seed, timeout):
+def run_sim(group, test, build, seed, timeout, python=sys.executable):
     directory = build / group.name
     run_name = test.name.split(".", 1)[1] if "." in test.name else "run"
     test.log = directory / f"{run_name}.log"
@@ -256,6 +257,27 @@ def run_sim(group, test, build, seed, timeout):
         fail(test, "run", f"no '{PASS_MARK}' line")
     else:
         test.status = "PASS"
+        check_run(group, test, directory / run_name, python)
+
+
+def check_run(group, test, run_dir, python):
+    """Compare a top-level run with the bit-accurate model through dv/tb/check.py."""
+    checker = group.directory / "check.py"
+    if group.name != "top" or not checker.is_file():
+        return
+    log = run_dir.parent / f"{run_dir.name}.check.log"
+    code, seconds = run_command([python, checker.relative_to(ROOT), run_dir], log, 1800)
+    test.seconds += seconds
+    text = log.read_text(errors="replace").splitlines()
+    failed = [line.strip() for line in text if "TEST FAILED" in line]
+    if code is None:
+        fail(test, "check", "check.py timed out")
+    elif failed:
+        fail(test, "check", failed[0][:160])
+    elif code != 0:
+        fail(test, "check", f"check.py exit {code}: {last_line(log)[:160]}")
+    elif not any(PASS_MARK in line for line in text):
+        fail(test, "check", f"check.py printed no '{PASS_MARK}' line")
 
 
 # -----------------------------------------------------------------------------
@@ -268,7 +290,9 @@ def main():
     parser.add_argument("--python", default=sys.executable, help="Python of the project venv")
     parser.add_argument("--select", default="", help="test names or patterns, comma or space separated")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per run, s")
-    parser.add_argument("--build-timeout", type=int, default=1200, help="wall-clock limit per build, s")
+    parser.add_argument("--build-timeout", type=int, default=1800, help="wall-clock limit per build, s")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="builds run side by side")
     args = parser.parse_args()
 
     build = (ROOT / args.build) if not Path(args.build).is_absolute() else Path(args.build)
@@ -282,6 +306,26 @@ def main():
         print(f"ERROR: no test matches '{args.select}'")
         return 1
 
+    # Builds run side by side, two compile jobs each
+    builds = {}
+    to_build = [g for g in groups if g.kind == "sim"
+                and any(t in tests and t.error is None for t in g.tests)]
+
+    def timed_build(group):
+        start = time.monotonic()
+        error = build_sim(group, build, args.python, args.build_timeout)
+        print(f"{'BUILD':6} {group.name:40} {time.monotonic() - start:7.1f} s  "
+              f"{'failed' if error else 'done'}", flush=True)
+        return error
+
+    workers = max(1, min(args.jobs, len(to_build)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        # The largest build starts first
+        order = sorted(to_build, key=lambda g: g.name != "top")
+        futures = {g.name: pool.submit(timed_build, g) for g in order}
+        for name, future in futures.items():
+            builds[name] = future.result()
+
     for group in groups:
         chosen = [t for t in group.tests if t in tests]
         if not chosen:
@@ -291,10 +335,7 @@ def main():
             if test.error is not None:
                 fail(test, "build", test.error)
         if group.kind == "sim" and pending:
-            start = time.monotonic()
-            error = build_sim(group, build, args.python, args.build_timeout)
-            print(f"{'BUILD':6} {group.name:40} {time.monotonic() - start:7.1f} s  "
-                  f"{'failed' if error else 'done'}", flush=True)
+            error = builds.get(group.name)
             if error:
                 for test in pending:
                     fail(test, "build", error)
@@ -303,7 +344,7 @@ def main():
             if group.kind == "step":
                 run_step(group, test, build, args.timeout)
             else:
-                run_sim(group, test, build, args.seed, args.timeout)
+                run_sim(group, test, build, args.seed, args.timeout, args.python)
         for test in chosen:
             report(test, known)
 

@@ -15,7 +15,9 @@ strobes and DAC word of every cycle, and every APB read and write response.
 The control state advances one cycle at a time. This covers the register
 file, the calibration sequencer and its lead delay line, lane alignment and
 block tags, both parameter banks with their commit schedule, the estimator
-slots and the output FIFO. The sample values of the signal path are a pure
+slots and the output FIFO. The sequencer of each cycle is given the register
+values of the cycle before, so its settings apply one clock later than the
+others. The sample values of the signal path are a pure
 function of the block stream, its tags and the bank named in each tag, so
 mk_ogcorr, the six stages and mk_bweq are evaluated afterwards over the whole
 run with NumPy ``int64`` arithmetic. The bank contents of a block are taken
@@ -85,8 +87,12 @@ their bounds are listed below.
      - 1 LSB of ``x``
      - ``test_fixed_signal.py``
    * - Each stage iterate against the double two-pass iterate, timing model,
-       Msigma 7 and 9, GSI and aGSI
+       Msigma 7 and 9, GSI and aGSI with the ``LPF_Q`` term
      - 6 LSB of ``x``
+     - ``test_fixed_signal.py``
+   * - Pass 1 values against the scalar formulas of the contract, forms mixed
+       per block
+     - exact
      - ``test_fixed_signal.py``
    * - Output against the double two-pass output, six iterations, both models
        and forms, paper vectors
@@ -124,15 +130,49 @@ The unit-level properties below are checked on the model itself.
    * - Reserved spacing of at least 7 after an Msigma change at every residue
        (7 to 9, 9 to 7, 63 to 7, 7 to 7, 7 to 63, 11 to 13), design review R1
      - ``test_msigma_change_spacing_every_residue``
+   * - The same pairs written through ``MSIGMA`` at every distance of the last
+       instant from the block, strobes equal to the sequence rule
+     - ``test_msigma_write_every_distance_at_top_level``
+   * - ``MSIGMA``, ``LEAD``, ``REF_FREQ``, ``REF_AMP``, ``TRIM_PHASE`` and the
+       off mode in force two cycles after the write, strobes, DAC word and
+       slot phases
+     - ``test_inject_settings_apply_two_cycles_after_write``
+   * - A ``LEAD`` written during a drain starts a second drain only when it
+       differs from the lead just taken
+     - ``test_lead_written_during_drain``
+   * - DAC word at ``REF_AMP`` 2047 over every table index
+     - ``test_dac_word_at_full_amplitude``
    * - One beat per valid block, in order, at latency 107 with TREADY high
      - ``test_one_beat_per_valid_block_at_fixed_latency``
    * - Overflow drop count, resumption flag and return to latency 107 after
        ``CMD.DISCARD``, design review R5
      - ``test_backpressure_overflow_and_discard``
+   * - ``CMD.DISCARD`` with one beat or none held discards nothing and sets no
+       flag
+     - ``test_discard_with_at_most_one_beat_held``
+   * - A block written into the FIFO 106 cycles after the port and offered
+       after 107
+     - ``test_fifo_write_and_offer_cycles``
+   * - ``m_axis_tready`` low for 63 cycles of a continuous stream keeps every
+       beat, 64 cycles overflow
+     - ``test_tready_hold_of_63_and_64_cycles``
    * - Injected samples reserved exactly once across lead changes and drains
      - ``test_reserved_lanes_follow_injection_with_lead``
    * - Commit start, flip, holdoff and ``STATUS`` timing
      - ``test_commit_timing_and_status``
+   * - Model change against the model of the last commit started
+     - ``test_model_change_during_commit_requests_another``
+   * - Off-mode commit loads the estimator, staged values clamped
+     - ``test_off_mode_commit_loads_estimator_and_clamps``
+   * - Byte strobes on ``CMD``, ``IRQ_STATUS`` and the ``MSIGMA`` check,
+       ``CMD`` read, unmapped word +C of ``STAGE`` and ``LIVE``
+     - ``test_byte_strobes_on_cmd_irq_and_msigma``
+   * - Sticky over-range from three cycles after the port, set winning over
+       ``CMD.OVR_CLEAR``
+     - ``test_sticky_overrange_timing``
+   * - Reject interrupt and ``CNT_REJ_INVALID`` for reserved samples of
+       invalid blocks
+     - ``test_reject_interrupt_on_invalid_blocks``
    * - Busy skips after an Msigma change, over-range rejection and its TUSER
        flag, cancellation of updates in flight by a manual load
      - ``test_fixed_estimator.py``

@@ -219,12 +219,12 @@ class RegisterFile:
         addr &= 0xFFC
         if not self.mapped(addr):
             return 1, 0
-        if addr == REG_CMD:
-            return 0, wdata & 0xF
-        if addr == REG_IRQ_STATUS:
-            self.irq_clear = wdata & IRQ_MASK
-            return 0, 0
         mask = strobe_mask(strobe)
+        if addr == REG_CMD:
+            return 0, wdata & mask & 0xF
+        if addr == REG_IRQ_STATUS:
+            self.irq_clear = wdata & mask & IRQ_MASK
+            return 0, 0
         self.cached = None
         field = region_field(addr, REG_STAGE_BASE)
         if field is not None:

@@ -140,7 +140,6 @@ VDF = {
     1: [_taps("VDF_B_C1"), _taps("VDF_B_C2"), _taps("VDF_B_C3")],
 }
 LPF_Q = _taps("LPF_Q")
-LPF_W = _taps("LPF_W")
 BWEQ_E = _taps("BWEQ_E")
 
 
@@ -205,7 +204,7 @@ def gsi_stage(stage, x, y, valid, reserved, form, iterations, model, bank):
 
     diff = np.zeros(stream.shape[0], np.int64)
     diff[res_pos] = rg_pos - stream[res_pos]
-    causal = LPF_W.copy()
+    causal = LPF_Q.copy()
     causal[: LPF_HALF + 1] = 0
     prefilter = _window_sum(diff, causal, LPF_HALF, res_pos, True)
     ra_pos, ra_clip = sat(rnd(rg_pos * (1 << COEF_FRAC) + prefilter, COEF_FRAC), X_W)

@@ -115,6 +115,7 @@ class Top:
         port_ovr = stim.ovr.tolist()
         port_tready = stim.tready.tolist()
 
+        inject_cfg = self.regs.config()
         for cycle in range(cycles):
             self.cycle = cycle
             cfg = self.regs.config()
@@ -124,8 +125,9 @@ class Top:
             ovr_clear = (pulses >> regs_map.CMD_OVR_CLEAR) & 1
             pulses = 0
 
-            # Inject timeline
-            sched = self.calsched.step(cycle, cfg)
+            # Inject timeline, on the register values of the cycle before
+            sched = self.calsched.step(cycle, inject_cfg)
+            inject_cfg = cfg
             self.draining = sched["draining"]
             records.append((cycle, 1, f"I {cycle} {sched['inject']:04x} {sched['dac']:03x}"))
 

@@ -169,12 +169,22 @@ def run_replay(run_dir, python):
 # -----------------------------------------------------------------------------
 # Target metrics
 # -----------------------------------------------------------------------------
-def register_trace(writes, start, end, addr, reset_value):
-    """Register value in force for every cycle of [start, end)."""
+def register_trace(writes, start, end, addr, reset_value, delay=1):
+    """Register value in force for every cycle of [start, end).
+
+    A write holds from the cycle after its access phase. The settings of the
+    inject timeline reach it one cycle later (delay 2).
+    """
     values = np.full(end - start, reset_value, dtype=np.int64)
-    for cycle, a, data, strb in writes:
-        if a == addr and start <= cycle + 1 < end and strb == 0xF:
-            values[cycle + 1 - start:] = data
+    value = reset_value
+    for cycle, a, data, strb in sorted(writes):
+        if a != addr or cycle < start:
+            continue
+        for byte in range(4):
+            if (strb >> byte) & 1:
+                value = (value & ~(0xFF << (8 * byte))) | (data & (0xFF << (8 * byte)))
+        if cycle + delay < end:
+            values[max(cycle + delay - start, 0):] = value
     return values
 
 
@@ -189,8 +199,8 @@ def double_model_output(obs, codes, writes, reset_end, first, count, lead, spoil
     filters = dm.designed_filters()
     end = first + count // 16
     cycles = np.arange(reset_end, end)
-    freq = register_trace(writes, reset_end, end, 0x01C, 0x09800000)
-    trim_phase = register_trace(writes, reset_end, end, 0x024, 0)
+    freq = register_trace(writes, reset_end, end, 0x01C, 0x09800000, delay=2)
+    trim_phase = register_trace(writes, reset_end, end, 0x024, 0, delay=2)
     trim_amp = register_trace(writes, reset_end, end, 0x028, 0x8000)
     mu = register_trace(writes, reset_end, end, 0x014, 0x10000)
     zeta = register_trace(writes, reset_end, end, 0x018, 0x432)

@@ -66,7 +66,7 @@ class tb_env;
   int lead_force;
   int lead_pending;
   longint drain_until;  // block cycles, exclusive
-  longint line_clear;  // first block cycle whose entries survive
+  longint line_clear;  // first inject cycle whose entries survive
   longint last_strobe;  // sample index of the last observed strobe
   bit check_inject;
 
@@ -185,8 +185,8 @@ class tb_env;
     strobe_ring[slot]    = in_reset ? '0 : strobes;
     strobe_cycle[slot]   = cycle;
     nco_phase_ring[slot] = nco_phase;
-    nco_freq_ring[slot]  = shadow.get(REG_REF_FREQ);
-    nco_amp_ring[slot]   = int'(shadow.get(REG_REF_AMP) & 32'hFFF);
+    nco_freq_ring[slot]  = shadow.get_inject(REG_REF_FREQ);
+    nco_amp_ring[slot]   = int'(shadow.get_inject(REG_REF_AMP) & 32'hFFF);
     valid_ring[slot]     = adc_valid && !in_reset;
 
     for (int k = 0; k < LANES; k++) begin
@@ -295,6 +295,7 @@ class tb_env;
     end
 
     // register writes hold from the next cycle
+    shadow.hold();
     if (req != null && req.write && !req.aborted && req.slverr == 0) begin
       bit [11:0] a = {req.addr[11:2], 2'b00};
       shadow.write(a, req.data, req.strb);
@@ -326,7 +327,7 @@ class tb_env;
   // APB completion
   // ---------------------------------------------------------------------------
   function void apb_completed(tb_apb_request req);
-    int expected = shadow.expected_slverr(req.write, req.addr, req.data);
+    int expected = shadow.expected_slverr(req.write, req.addr, req.data, req.strb);
     if (cycle == reset_end) cover_hit("APB access phase in cycle 0 after reset");
     if (req.write && {req.addr[11:2], 2'b00} == REG_CMD && req.data[CMD_COMMIT]) begin
       if (sb.pending.size() != 0) cover_hit("commit with blocks in flight");
@@ -335,7 +336,7 @@ class tb_env;
     end
     if (req.write) rec.apb_write(cycle, req.addr, req.data, req.strb, req.slverr);
     else rec.apb_read(cycle, req.addr, req.rdata, req.slverr);
-    if (expected != 2 && req.slverr != expected[0])
+    if (req.slverr != expected[0])
       error($sformatf(
             "%s of 0x%03h: PSLVERR %0d, expected %0d",
             req.write ? "write" : "read",
@@ -343,6 +344,8 @@ class tb_env;
             req.slverr,
             expected
             ));
+    if (!req.write && {req.addr[11:2], 2'b00} == REG_CMD && req.rdata != 0)
+      error($sformatf("CMD reads %h, expected zero", req.rdata));
     if (!req.write) check_readback(req);
   endfunction
 
@@ -367,8 +370,8 @@ class tb_env;
   // ---------------------------------------------------------------------------
   function bit [LANES-1:0] expected_strobes(longint c);
     bit [LANES-1:0] mask = 0;
-    int msigma = int'(shadow.get(REG_MSIGMA) & 32'h3F);
-    bit off = shadow.get(REG_CTRL) [1:0] == MODE_OFF;
+    int msigma = int'(shadow.get_inject(REG_MSIGMA) & 32'h3F);
+    bit off = shadow.get_inject(REG_CTRL) [1:0] == MODE_OFF;
     bit draining = c < drain_until;
     if (c > 0 && msigma != seq_msigma) begin
       cover_hit($sformatf("Msigma change from %0d, block residue %0d", seq_msigma, c % seq_msigma));
@@ -384,13 +387,15 @@ class tb_env;
     return mask;
   endfunction
 
-  // A lead change drains for the old lead's number of cycles, then clears the
-  // delay line and reads with the new lead
+  // A lead change drains for the old lead's number of cycles, reading the
+  // line with the old lead, then clears the line and reads with the new lead.
+  // A LEAD that differs from the lead just taken starts the next drain at once.
   function void update_lead(longint c);
-    int lead_reg = int'(shadow.get(REG_LEAD) & 32'h3F);
+    int lead_reg = int'(shadow.get_inject(REG_LEAD) & 32'h3F);
     if (lead_pending >= 0 && c == drain_until) begin
       lead_force   = lead_pending;
       lead_pending = -1;
+      line_clear   = c;
     end
     if (c >= drain_until && lead_reg != lead_force) begin
       if (lead_force == 0) begin
@@ -399,7 +404,6 @@ class tb_env;
       end else begin
         lead_pending = lead_reg;
         drain_until  = c + lead_force;
-        line_clear   = c + lead_force;
       end
     end
   endfunction
@@ -422,7 +426,7 @@ class tb_env;
   endfunction
 
   function bit [ADC_W-1:0] expected_dac();
-    longint amp = longint'(shadow.get(REG_REF_AMP) & 32'hFFF);
+    longint amp = longint'(shadow.get_inject(REG_REF_AMP) & 32'hFFF);
     int index = int'(((longint'(nco_phase) + (longint'(1) << 19)) >> 20) % 4096);
     longint product = amp * longint'(cos_table(index));
     return ADC_W'((product + (longint'(1) << 16)) >>> 17);
@@ -506,7 +510,7 @@ class tb_env;
   endfunction
 
   function void advance(longint c);
-    nco_phase = nco_phase + 32'(16) * shadow.get(REG_REF_FREQ);
+    nco_phase = nco_phase + 32'(16) * shadow.get_inject(REG_REF_FREQ);
     while (event_samples.size() != 0 && event_samples[0] < 16 * (cycle - 64))
     void'(event_samples.pop_front());
     while (reject_samples.size() != 0 && reject_samples[0] < 16 * (cycle - 64))

@@ -243,7 +243,8 @@ endtask
 // cycle and the spacing of instants
 task automatic test_msigma_sweep();
   int steady[4] = '{7, 9, 11, 63};
-  env.budget = 9000;
+  int old_msigma[2] = '{9, 63};
+  env.budget = 16000;
   env.conv.paper_vectors();
   env.conv.multitone(0.95);
   start();
@@ -269,6 +270,17 @@ task automatic test_msigma_sweep();
     apb_write(REG_MSIGMA, 7);
     tick(4 + i % 7);
   end
+  // Changes from 9 and from 63 back to 7 at every block residue (design
+  // review R1). A write reaches the inject timeline three cycles after it is
+  // posted.
+  foreach (old_msigma[i])
+    for (int r = 0; r < old_msigma[i]; r++) begin
+      apb_write(REG_MSIGMA, old_msigma[i]);
+      tick(2 + old_msigma[i] / 16);
+      while ((env.cycle + 3 - env.reset_end) % old_msigma[i] != r) tick();
+      apb_write(REG_MSIGMA, 7);
+      tick(3);
+    end
   // two writes before one boundary: the last one applies
   env.apb.post(1, REG_MSIGMA, 11, 4'hF, env.cycle);
   env.apb.post(1, REG_MSIGMA, 9, 4'hF, env.cycle);
@@ -279,6 +291,22 @@ task automatic test_msigma_sweep();
   apb_write(REG_MSIGMA, 65);
   expect_read(REG_MSIGMA, 9, "MSIGMA after rejected writes");
   tick(200);
+
+  // Lead changes: 0 to 4 at once, 4 to 9 drains, and a 2 written during that
+  // drain starts a second one when it ends. The plant keeps lead 0, so only
+  // the strobes and the reserved flags are checked here.
+  apb_write(REG_LEAD, 4);
+  tick(40);
+  apb_write(REG_LEAD, 9);
+  tick(2);
+  apb_write(REG_LEAD, 2);
+  tick(40);
+  apb_write(REG_LEAD, 5);
+  tick(1);
+  apb_write(REG_LEAD, 5);
+  tick(40);
+  apb_write(REG_LEAD, 0);
+  tick(100);
   finish();
 endtask
 
@@ -290,6 +318,12 @@ task automatic test_backpressure();
   start();
   apb_write(REG_IRQ_ENABLE, 1 << IRQ_OVERFLOW);
   tick(200);
+
+  // CMD.DISCARD with only the offered beat held discards nothing
+  apb_write(REG_CMD, 1 << CMD_DISCARD);
+  tick(4);
+  expect_counter(REG_CNT_OVERFLOW, 0, "CNT_OVERFLOW after CMD.DISCARD with one beat held");
+  if (irq) env.error("overflow interrupt after CMD.DISCARD with one beat held");
 
   // single dips leave a backlog; a valid gap lets it go
   for (int i = 0; i < 5; i++) begin
@@ -479,6 +513,9 @@ task automatic test_valid_gap();
   tick(200);
   drain();
   expect_counter(REG_CNT_REJ_INVALID, env.invalid_reserved, "CNT_REJ_INVALID");
+  if (env.invalid_reserved == 0) env.error("no strobed lane fell into a valid gap");
+  expect_read(REG_IRQ_STATUS, 1 << IRQ_REJECT, "IRQ_STATUS reject bit after invalid blocks",
+              1 << IRQ_REJECT);
   finish();
 endtask
 
@@ -671,13 +708,28 @@ task automatic test_apb_access();
   apb_write(REG_LANE_DELAY, 32'h0, 4'h0);
   for (int a = 'h004; a <= 'h06C; a += 4) apb_read(12'(a), data);
 
+  // byte strobes on MSIGMA and CMD, the CMD read and the unmapped +C words
+  apb_write(REG_MSIGMA, 32'h0000_0B00, 4'h2);
+  apb_write(REG_MSIGMA, 32'hFFFF_FF09, 4'h1);
+  expect_read(REG_MSIGMA, 9, "MSIGMA after strobed writes");
+  apb_write(REG_MSIGMA, 7);
+  apb_write(REG_CMD, 1 << CMD_DISCARD, 4'h2);
+  expect_read(REG_CMD, 0, "CMD read");
+  apb_read(REG_STAGE_BASE + 12'h1C, data);
+  apb_read(REG_LIVE_BASE + 12'h2C, data);
+  apb_write(REG_STAGE_BASE + 12'h3C, 32'h1234);
+
   // counters, W1C and the interrupt
   apb_write(REG_IRQ_ENABLE, 32'h7F);
   tick(300);
   for (int a = 'h080; a <= 'h0A4; a += 4) apb_read(12'(a), data);
   apb_read(REG_IRQ_STATUS, data);
+  apb_write(REG_IRQ_STATUS, data, 4'h0);
+  expect_read(REG_IRQ_STATUS, data, "IRQ_STATUS after a write without strobes", data);
   apb_write(REG_IRQ_STATUS, data);
   apb_read(REG_STATUS, data);
+  apb_write(REG_CMD, 1 << CMD_CNT_CLEAR, 4'hE);
+  for (int a = 'h080; a <= 'h0A4; a += 4) apb_read(12'(a), data);
   apb_write(REG_CMD, 1 << CMD_CNT_CLEAR);
   for (int a = 'h080; a <= 'h0A4; a += 4) apb_read(12'(a), data);
   for (int k = 0; k < LANES; k += 7)
@@ -734,9 +786,10 @@ task automatic test_target2_convergence();
     apb_write(REG_ZETA, 32'h432);
     apb_write(REG_MU, 32'h1_0000);
     setup_reference(7);
-    // Sample periods count from the cycle the reference takes effect. The
-    // freeze lands so that the state after sample 20,000 is what is read.
-    start_at = env.cycle;
+    // Sample periods count from the cycle the reference takes effect, two
+    // cycles after the access phase. The freeze lands so that the state after
+    // sample 20,000 is what is read.
+    start_at = env.cycle + 1;
     env.apb.post(1, REG_CTRL, ctrl_word(MODE_FREEZE), 4'hF, start_at + 20000 / 16 - 2);
     wait_cycle(start_at + 20000 / 16 + 40);
     live_error(ma, mb, mp);

@@ -48,7 +48,9 @@ class CalibrationRun:
         samples, _ = dm.plant(signal, blocks * 16, alpha, beta, phi, model=model)
         samples = samples.reshape(blocks, 16)
 
-        # Reserved instants follow Msigma from sample 0 of cycle 0 at lead 0
+        # Reserved instants follow Msigma from sample 0 of cycle 0 at lead 0.
+        # REF_FREQ and MSIGMA reach the inject timeline two cycles after
+        # their access phase.
         changes = dict(msigma_changes or {})
         msigma = 7
         instant = 0
@@ -56,7 +58,7 @@ class CalibrationRun:
         self.instants = []
         phase = 0
         for block in range(blocks):
-            freq = REF_RESET if block == 0 else REF_FREQ
+            freq = REF_RESET if block < 2 else REF_FREQ
             if block in changes and changes[block] != msigma:
                 msigma = changes[block]
                 instant = max(16 * block, last + msigma)
@@ -83,8 +85,8 @@ class CalibrationRun:
                 timeline.write(REG_REF_FREQ, REF_FREQ)
             elif block == 1:
                 timeline.write(REG_CTRL, ctrl)
-            elif block + 1 in changes:
-                timeline.write(REG_MSIGMA, changes[block + 1])
+            elif block + 2 in changes:
+                timeline.write(REG_MSIGMA, changes[block + 2])
             if manual_at is not None and manual_at - 60 <= block < manual_at - 12:
                 index = block - (manual_at - 60)
                 k, word = divmod(index, 3)

@@ -50,7 +50,7 @@ def run_case(model, msigma, accelerated, blocks=BLOCKS):
 
     # Double model with the staged (quantized) parameters and the committed taps
     filters = dm.designed_filters(quantized=True)
-    method = "two_pass_agsi" if accelerated else "two_pass_gsi"
+    method = "two_pass_agsi_q" if accelerated else "two_pass_gsi"
     iterates = dm.compensate(y, np.array(alpha) / 2 ** 22, np.array(beta) / 2 ** 22,
                              np.array(phi) / 2 ** 22, reserved, filters, method, 6, model)
     return x, stages, out.reshape(-1) / 2 ** 15, iterates
@@ -178,3 +178,61 @@ def test_inactive_and_invalid_blocks():
                          any(not (0 <= j < blocks) or j == 40 for j in range(b - 8, b + 6))
                          for b in range(blocks)])
     assert (winv == expected).all()
+
+
+# -----------------------------------------------------------------------------
+# aGSI term of Pass 1, written out from the Datapath and Unit Contract
+# -----------------------------------------------------------------------------
+def direct_pass1(stream, reserved_positions, forms, taps_name):
+    """R at every reserved sample by the scalar formulas, forms per sample."""
+    taps = getattr(fs.tables, taps_name)
+    lpf_q = fs.tables.LPF_Q
+    half = fs.LPF_HALF
+
+    def rnd(value, shift):
+        return (value + (1 << (shift - 1))) >> shift
+
+    def sat18(value):
+        return min(max(value, -(1 << 17)), (1 << 17) - 1)
+
+    def at(n):
+        return int(stream[n]) if 0 <= n < len(stream) else 0
+
+    rg = {}
+    for n in reserved_positions:
+        total = sum(lpf_q[d + half] * at(n - d) for d in range(-half, half + 1) if d != 0)
+        rg[n] = sat18(rnd(total, 20))
+    result = {}
+    for n in reserved_positions:
+        if not forms[n]:
+            result[n] = rg[n]
+            continue
+        term = sum(taps[n - j + half] * (rg[j] - at(j))
+                   for j in reserved_positions if n - half <= j <= n - 1)
+        result[n] = sat18(rnd(rg[n] * (1 << 20) + term, 20))
+    return result
+
+
+def test_agsi_term_uses_lpf_q():
+    blocks = 48
+    rng = np.random.default_rng(17)
+    x = rng.integers(-40000, 40000, (blocks, fs.LANES))
+    reserved = np.zeros((blocks, fs.LANES), bool)
+    for n in range(40, blocks * fs.LANES - 40, 9):
+        reserved[n // fs.LANES, n % fs.LANES] = True
+    form = (np.arange(blocks) // 3) % 2
+    bank = derive_bank([0] * 16, [0] * 16, [0] * 16, 0, 0)
+    bank = {name: np.tile(np.array(value, np.int64), (blocks, 1)) for name, value in bank.items()}
+    out, _, _, _ = fs.gsi_stage(1, x, x, np.ones(blocks, bool), reserved, form,
+                                np.full(blocks, 6), np.zeros(blocks, np.int64), bank)
+
+    stream = x.reshape(-1)
+    positions = list(np.flatnonzero(reserved.reshape(-1)))
+    forms = np.repeat(form, fs.LANES)
+    expected = direct_pass1(stream, positions, forms, "LPF_Q")
+    got = {n: int(out.reshape(-1)[n]) for n in positions}
+    assert got == expected
+
+    # The prefilter of the architecture (LPF_W) gives other values
+    other = direct_pass1(stream, positions, forms, "LPF_W")
+    assert sum(other[n] != expected[n] for n in positions if forms[n]) > 20

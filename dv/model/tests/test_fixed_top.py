@@ -10,16 +10,22 @@ import pytest
 from dv.model import double_model as dm
 from dv.model.fixed_front import CalSched
 from dv.model.fixed_stimulus import Timeline, param_word, to_codes
-from dv.model.replay import TimelineError, replay
+from dv.model.fixed_top import Top
+from dv.model.replay import TimelineError, parse, replay, segments
 
 LATENCY = 107
 REG_CTRL = 0x004
 REG_MSIGMA = 0x008
 REG_LEAD = 0x00C
+REG_REF_FREQ = 0x01C
+REG_REF_AMP = 0x020
+REG_TRIM_PHASE = 0x024
 REG_CMD = 0x030
 REG_STATUS = 0x034
 REG_FIFO_LEVEL = 0x038
 REG_IRQ_STATUS = 0x040
+REG_OVR_STATUS = 0x048
+REG_CNT_REJ_INVALID = 0x084
 REG_CNT_OVERFLOW = 0x098
 REG_CNT_COMMIT = 0x0A4
 
@@ -75,6 +81,49 @@ def instants_from(observed, cycles):
             for lane in range(16) if (observed.inject[cycle][0] >> lane) & 1]
 
 
+class Sequence:
+    """Reserved-instant rule of the Datapath and Unit Contract, section 4.2."""
+
+    def __init__(self):
+        self.msigma = 7
+        self.pending = 0
+        self.last = None
+
+    def step(self, cycle, msigma):
+        if msigma != self.msigma:
+            self.pending = max(16 * cycle, self.last + msigma)
+            self.msigma = msigma
+        instants = []
+        while self.pending < 16 * (cycle + 1):
+            instants.append(self.pending)
+            self.last = self.pending
+            self.pending += msigma
+        return instants
+
+
+def reference_instants(schedule, cycles):
+    """Instants under an inject-cycle -> Msigma-in-force schedule."""
+    sequence = Sequence()
+    msigma = 7
+    instants = []
+    for cycle in range(cycles):
+        msigma = schedule.get(cycle, msigma)
+        instants += sequence.step(cycle, msigma)
+    return instants
+
+
+def spec_dac(phase, amplitude):
+    """rnd(REF_AMP * cos_t(idx(P)), 17) as a 12-bit word."""
+    index = ((phase + (1 << 19)) >> 20) % 4096
+    quarter, rest = index >> 10, index & 1023
+
+    def table(r):
+        return int(np.floor(131071 * np.cos(np.pi / 2 * r / 1024) + 0.5))
+
+    value = [table(rest), -table(1024 - rest), -table(rest), table(1024 - rest)][quarter]
+    return ((amplitude * value + (1 << 16)) >> 17) & 0xFFF
+
+
 # -----------------------------------------------------------------------------
 # Latency and one beat per valid block
 # -----------------------------------------------------------------------------
@@ -115,7 +164,7 @@ def test_manual_mode_matches_double_model():
     quantized = [np.array([param_word(v) for v in values]) / 2 ** 22
                  for values in (dm.PAPER_ALPHA, dm.PAPER_BETA, dm.PAPER_PHI)]
     double = dm.compensate(y, *quantized, reserved, dm.designed_filters(quantized=True),
-                           "two_pass_agsi", 6)[-1]
+                           "two_pass_agsi_q", 6)[-1]
     error = (out - double)[1500:-1500] * 2 ** 15
     assert np.abs(error).max() <= 3.0
     assert abs(dm.sndr_db(x, out, 1500) - dm.sndr_db(x, double, 1500)) <= 0.1
@@ -162,10 +211,11 @@ def test_msigma_change_at_top_level():
     instants = instants_from(observed, 60)
     assert np.diff(instants).min() >= 7
     assert observed.errors == {10: 0, 23: 0, 24: 0, 40: 0}
+    assert instants == reference_instants({12: 9, 25: 63, 26: 7}, 60)
 
     # The 63 held for one cycle, so the next instant is 7 after the last one
-    last = max(n for n in instants if n < 16 * 25)
-    assert min(n for n in instants if n >= 16 * 25) == max(16 * 25, last + 7)
+    last = max(n for n in instants if n < 16 * 26)
+    assert min(n for n in instants if n >= 16 * 26) == max(16 * 26, last + 7)
 
 
 def test_reserved_lanes_follow_injection_with_lead():
@@ -178,18 +228,177 @@ def test_reserved_lanes_follow_injection_with_lead():
     observed = Observed(timeline)
     reserved = {cycle - LATENCY: user & 0xFFFF for cycle, _, user in observed.beats}
 
-    # Lead 0 to 9 drains at once. 9 to 3 drains cycles 121 to 129, and the
-    # write of 20 during that drain starts a second drain of 3 clocks at 130.
-    quiet = set(range(121, 133))
+    # LEAD reaches the inject timeline two cycles after the write. Lead 0 to 9
+    # drains at once in cycle 7. 9 to 3 drains cycles 122 to 130, and the
+    # write of 20 during that drain starts a second drain of 3 clocks at 131.
+    quiet = set(range(122, 134))
     expected = {}
     for cycle, (mask, _) in observed.inject.items():
         if cycle in quiet:
             assert mask == 0
             continue
-        lead = 0 if cycle < 6 else 9 if cycle <= 120 else 20
+        assert mask != 0
+        lead = 0 if cycle < 7 else 9 if cycle <= 121 else 20
         if mask and cycle + lead in reserved:
             expected[cycle + lead] = mask
     assert {block: mask for block, mask in reserved.items() if mask} == expected
+
+
+@pytest.mark.parametrize("old,new", [(7, 9), (9, 7), (63, 7), (7, 7), (7, 63), (11, 13)])
+def test_msigma_write_every_distance_at_top_level(old, new):
+    # Each write of the new value lands where the last instant lies d samples
+    # before the block, for every d from 1 to the old Msigma, and the old
+    # value is written back a few cycles later. A write reaches the inject
+    # timeline two cycles after its access phase.
+    sequence = Sequence()
+    schedule = {}
+    writes = {}
+    state = {"cycle": 0, "msigma": 7}
+
+    def hold(cycles, value):
+        if state["cycle"] >= 2:
+            writes[state["cycle"] - 2] = value
+        for _ in range(cycles):
+            cycle = state["cycle"]
+            if value != state["msigma"]:
+                schedule[cycle] = value
+                state["msigma"] = value
+            sequence.step(cycle, value)
+            state["cycle"] += 1
+
+    hold(4, 7)
+    hold(4, old)
+    covered = set()
+    for distance in range(1, old + 1):
+        hold(3, old)
+        while 16 * state["cycle"] - sequence.last != distance:
+            hold(1, old)
+        covered.add(16 * state["cycle"] - sequence.last)
+        hold(3 + distance % 5, new)
+    hold(8, old)
+    cycles = state["cycle"]
+    assert covered == set(range(1, old + 1))
+
+    timeline = Timeline()
+    for cycle in range(cycles):
+        if cycle in writes:
+            timeline.write(REG_MSIGMA, writes[cycle])
+        timeline.port(valid=0)
+    observed = Observed(timeline)
+    instants = instants_from(observed, cycles)
+    assert sorted(observed.errors) == sorted(writes) and not any(observed.errors.values())
+    assert instants == reference_instants(schedule, cycles)
+    assert np.diff(instants).min() >= 7
+    if old == new:
+        assert np.diff(instants).max() == old and not schedule
+    changes = sorted(schedule) + [cycles]
+    for change, following in zip(changes, changes[1:]):
+        before = max(n for n in instants if n < 16 * change)
+        after = min(n for n in instants if n >= 16 * change)
+        if after < 16 * following:
+            assert after == max(16 * change, before + schedule[change])
+
+
+def run_recording(timeline):
+    """Model run of a one-reset timeline with the delay-line entry of every cycle."""
+    (_, stim), = segments(parse(timeline.text()))
+    top = Top()
+    pushed = {}
+    step = top.calsched.step
+
+    def recording(cycle, cfg):
+        result = step(cycle, cfg)
+        pushed[cycle] = top.calsched.line[cycle]
+        return result
+
+    top.calsched.step = recording
+    lines, _ = top.run(stim)
+    inject = {}
+    for line in lines:
+        fields = line.split()
+        if fields[0] == "I":
+            inject[int(fields[1])] = (int(fields[2], 16), int(fields[3], 16))
+    return inject, pushed
+
+
+def test_inject_settings_apply_two_cycles_after_write():
+    writes = {20: (REG_REF_FREQ, 0x34000000), 40: (REG_REF_AMP, 0x7FF),
+              60: (REG_TRIM_PHASE, 0x40000000), 80: (REG_CTRL, 0x16B), 90: (REG_CTRL, 0x168),
+              100: (REG_MSIGMA, 11), 130: (REG_LEAD, 4), 150: (REG_LEAD, 6)}
+    resets = {REG_REF_FREQ: 0x09800000, REG_REF_AMP: 0x400, REG_TRIM_PHASE: 0,
+              REG_CTRL: 0x168, REG_MSIGMA: 7, REG_LEAD: 0}
+    cycles = 200
+    timeline = Timeline()
+    for cycle in range(cycles):
+        if cycle in writes:
+            timeline.write(*writes[cycle])
+        timeline.port(valid=0)
+    inject, pushed = run_recording(timeline)
+
+    def in_force(addr, cycle):
+        value = resets[addr]
+        for write_cycle, (write_addr, data) in sorted(writes.items()):
+            if write_addr == addr and write_cycle + 2 <= cycle:
+                value = data
+        return value
+
+    # Lead 0 to 4 switches at once in 132, 4 to 6 drains cycles 152 to 155
+    sequence = Sequence()
+    phase = 0
+    for cycle in range(cycles):
+        freq = in_force(REG_REF_FREQ, cycle)
+        instants = sequence.step(cycle, in_force(REG_MSIGMA, cycle))
+        off = in_force(REG_CTRL, cycle) & 3 == 3
+        lanes = [] if off or 152 <= cycle < 156 else [n - 16 * cycle for n in instants]
+        mask = sum(1 << lane for lane in lanes)
+        dac = spec_dac(phase, in_force(REG_REF_AMP, cycle))
+        slots = [(lane, (phase + lane * freq + in_force(REG_TRIM_PHASE, cycle)) % (1 << 32))
+                 for lane in lanes[:3]]
+        assert inject[cycle] == (mask, dac), f"cycle {cycle}"
+        assert pushed[cycle] == (mask, slots), f"cycle {cycle}"
+        phase = (phase + 16 * freq) % (1 << 32)
+
+
+def test_lead_written_during_drain():
+    # LEAD 9 from cycle 7. 9 to 3 drains 102 to 110. The 9 written during the
+    # drain differs from the 3 just taken, so a drain of 3 clocks follows in
+    # 111 to 113. 9 to 5 drains 202 to 210, and the 5 written again during it
+    # starts nothing.
+    writes = {5: 9, 100: 3, 104: 9, 200: 5, 204: 5}
+    timeline = Timeline()
+    for cycle in range(320):
+        if cycle in writes:
+            timeline.write(REG_LEAD, writes[cycle])
+        timeline.port()
+    idle(timeline, LATENCY + 1)
+    observed = Observed(timeline)
+    reserved = {cycle - LATENCY: user & 0xFFFF for cycle, _, user in observed.beats}
+
+    quiet = set(range(102, 114)) | set(range(202, 211))
+    expected = {}
+    for cycle, (mask, _) in observed.inject.items():
+        assert (mask == 0) == (cycle in quiet), f"cycle {cycle}"
+        lead = 0 if cycle < 7 else 5 if cycle >= 211 else 9
+        if mask and cycle + lead in reserved:
+            expected[cycle + lead] = mask
+    assert {block: mask for block, mask in reserved.items() if mask} == expected
+
+
+def test_dac_word_at_full_amplitude():
+    # One cosine table index per cycle, so every index is visited once
+    calsched = CalSched()
+    cfg = {"msigma": 7, "lead": 0, "mode": 0, "ref_freq": 1 << 16, "ref_amp": 2047,
+           "trim_phase": 0}
+    for cycle in range(4096):
+        dac = calsched.step(cycle, cfg)["dac"]
+        value = dac - 4096 if dac >= 2048 else dac
+        assert dac == spec_dac(cycle << 20, 2047)
+        assert -2047 <= value <= 2047
+        assert abs(value - 2047 * np.cos(2 * np.pi * cycle / 4096)) <= 1.0
+
+    # Above 2047 the word wraps, which is why REF_AMP is limited
+    cfg["ref_amp"] = 4095
+    assert CalSched().step(0, cfg)["dac"] == spec_dac(0, 4095) == 0xFFF
 
 
 # -----------------------------------------------------------------------------
@@ -260,6 +469,53 @@ def test_single_dip_and_small_discard():
     flagged = [block for block, (_, _, user) in zip(carried, observed.beats) if (user >> 32) & 1]
     assert flagged == [145]
     assert observed.reads[260] == (1, 0)
+
+
+def test_discard_with_at_most_one_beat_held():
+    # CMD.DISCARD with one beat held (cycle 201) and with none (cycle 501)
+    timeline = Timeline()
+    for cycle in range(560):
+        if cycle in (200, 500):
+            timeline.write(REG_CMD, 1 << 1)
+        if cycle in (199, 520):
+            timeline.read({199: REG_FIFO_LEVEL, 520: REG_CNT_OVERFLOW}[cycle])
+        if cycle == 521:
+            timeline.read(REG_IRQ_STATUS)
+        timeline.port(codes=np.full(16, cycle % 2048), valid=int(cycle < 300))
+    observed = Observed(timeline)
+    assert observed.reads[199] == (1, 0)
+    assert observed.reads[520] == (0, 0)
+    assert observed.reads[521][0] & 1 == 0
+    assert [cycle - LATENCY for cycle, _, _ in observed.beats] == list(range(300))
+    assert not any((user >> 32) & 1 for _, _, user in observed.beats)
+
+
+@pytest.mark.parametrize("hold,dropped", [(63, 0), (64, 64)])
+def test_tready_hold_of_63_and_64_cycles(hold, dropped):
+    # With a continuous stream the FIFO holds 64 beats after 63 cycles of
+    # TREADY low, and the 64th cycle overflows: the arriving beat and 63 held
+    # beats go, the offered one stays.
+    timeline = Timeline()
+    for cycle in range(400):
+        if cycle == 380:
+            timeline.read(REG_CNT_OVERFLOW)
+        timeline.port(codes=np.full(16, cycle % 2048), tready=int(not 200 <= cycle < 200 + hold))
+    observed = Observed(timeline)
+    assert observed.reads[380] == (dropped, 0)
+    flagged = [cycle for cycle, _, user in observed.beats if (user >> 32) & 1]
+    assert len(flagged) == (1 if dropped else 0)
+
+
+def test_fifo_write_and_offer_cycles():
+    # The block of cycle 100 is written in 206, offered and accepted in 207
+    timeline = Timeline()
+    for cycle in range(220):
+        if cycle in (206, 207, 208):
+            timeline.read(REG_FIFO_LEVEL)
+        timeline.port(codes=np.full(16, 3), valid=int(cycle == 100))
+    observed = Observed(timeline)
+    assert [observed.reads[cycle][0] for cycle in (206, 207, 208)] == [0, 1, 0]
+    assert [cycle for cycle, _, _ in observed.beats] == [207]
 
 
 # -----------------------------------------------------------------------------
@@ -453,3 +709,129 @@ def test_timer_and_model_change_commits():
     # The model change also restarts the Farrow pass, so the estimator is busy
     assert reads[700] == 0b000111 and reads[849] == 0b000111
     assert reads[850] == 0b100100 and reads[851] == 4
+
+
+def test_byte_strobes_on_cmd_irq_and_msigma():
+    # TREADY low in cycle 200 leaves two beats held. CMD.DISCARD without its
+    # byte strobe does nothing, with it discards one beat.
+    script = {250: ("W", REG_CMD, 1 << 1, 0x2), 254: ("Q", REG_CNT_OVERFLOW),
+              256: ("W", REG_CMD, 1 << 1, 0x1), 260: ("Q", REG_CNT_OVERFLOW),
+              262: ("Q", REG_IRQ_STATUS), 264: ("W", REG_IRQ_STATUS, 1, 0x0),
+              266: ("Q", REG_IRQ_STATUS), 268: ("W", REG_IRQ_STATUS, 0xFF, 0x1),
+              270: ("Q", REG_IRQ_STATUS), 272: ("W", REG_MSIGMA, 0x00000B00, 0x2),
+              274: ("Q", REG_MSIGMA), 276: ("W", REG_MSIGMA, 0xFFFFFF0B, 0x1),
+              278: ("Q", REG_MSIGMA), 280: ("Q", REG_CMD), 282: ("Q", 0x20C),
+              284: ("W", 0x10C, 1, 0xF), 286: ("Q", 0x10C)}
+    timeline = Timeline()
+    for cycle in range(300):
+        access = script.get(cycle)
+        if access is not None and access[0] == "Q":
+            timeline.read(access[1])
+        elif access is not None:
+            timeline.write(*access[1:])
+        timeline.port(codes=np.full(16, cycle % 2048), tready=int(cycle != 200))
+    observed = Observed(timeline)
+    reads = {cycle: observed.reads[cycle] for cycle in script if script[cycle][0] == "Q"}
+    assert reads == {254: (0, 0), 260: (1, 0), 262: (1, 0), 266: (1, 0), 270: (0, 0),
+                     274: (7, 0), 278: (0x0B, 0), 280: (0, 0), 282: (0, 1), 286: (0, 1)}
+    errors = {cycle: observed.errors[cycle] for cycle in script if script[cycle][0] == "W"}
+    assert errors == {250: 0, 256: 0, 264: 0, 268: 0, 272: 1, 276: 0, 284: 1}
+
+
+def test_off_mode_commit_loads_estimator_and_clamps():
+    # Staged values beyond the limits are snapshot and loaded at the limit
+    staged = {0x100: param_word(-0.01), 0x120: param_word(0.3), 0x124: param_word(0.1),
+              0x128: param_word(-0.2)}
+    probes = [0x200, 0x220, 0x224, 0x228, 0x420, 0x428, 0x120, REG_STATUS]
+    timeline = Timeline()
+    timeline.write(REG_CTRL, 0x168 | 3)
+    timeline.port(valid=0)
+    for addr, value in staged.items():
+        timeline.write(addr, value)
+        timeline.port(valid=0)
+    timeline.write(REG_CMD, 1)
+    idle(timeline, 80, valid=0)
+    for addr in probes:
+        timeline.read(addr)
+        timeline.port(valid=0)
+    observed = Observed(timeline)
+    values = [observed.reads[cycle][0] for cycle in sorted(observed.reads)]
+    mask = 0xFFFFFFFF
+    assert values[:6] == [param_word(-0.01) & mask, 1048576, param_word(0.1), -419430 & mask,
+                          1048576, -419430 & mask]
+    assert values[6] == param_word(0.3)
+    assert values[7] & 0b100011 == 1
+
+    # Injection stops from the second cycle after the CTRL write
+    assert observed.inject[1][0] != 0
+    assert all(observed.inject[cycle][0] == 0 for cycle in range(2, 80))
+
+
+def test_model_change_during_commit_requests_another():
+    # CMD.COMMIT in cycle 1 starts in 3 and flips into 64. The model write in
+    # 10 differs from the running commit's model, so a second commit starts
+    # after the holdoff in 192 with the bandwidth model and flips into 253.
+    # Model 0 in force in 201 to 203 requests a third commit, which starts in
+    # 381 with the bandwidth model in force again and flips into 442. A write
+    # of the same model in 500 requests nothing.
+    manual = 0x168 & ~3 | 2
+    writes = {0: manual, 10: manual | 4, 200: manual, 203: manual | 4, 500: manual | 4}
+    probes = {100: REG_STATUS, 190: REG_STATUS, 254: REG_STATUS, 255: REG_CNT_COMMIT,
+              441: REG_STATUS, 442: REG_STATUS, 443: REG_CNT_COMMIT, 700: REG_CNT_COMMIT,
+              701: REG_STATUS}
+    timeline = Timeline()
+    for cycle in range(710):
+        if cycle in writes:
+            timeline.write(REG_CTRL, writes[cycle])
+        elif cycle == 1:
+            timeline.write(REG_CMD, 1)
+        elif cycle in probes:
+            timeline.read(probes[cycle])
+        timeline.port(valid=0)
+    observed = Observed(timeline)
+    reads = {cycle: observed.reads[cycle][0] for cycle in probes}
+    status = {cycle: value & 0b100011 for cycle, value in reads.items()
+              if probes[cycle] == REG_STATUS}
+    assert status == {100: 0b000011, 190: 0b000011, 254: 0b100010, 441: 0b100010,
+                      442: 0b100001, 701: 0b100001}
+    assert (reads[255], reads[443], reads[700]) == (2, 3, 3)
+
+
+def test_sticky_overrange_timing():
+    # Over-range of lane 3 at the port in 50 reads from 53. OVR_CLEAR in 61
+    # clears it. Lane 5 at the port in 70 sets in 72, the cycle of a second
+    # OVR_CLEAR, and the set wins. A CMD write without its byte strobe clears
+    # nothing.
+    script = {52: ("Q", REG_OVR_STATUS), 53: ("Q", REG_OVR_STATUS),
+              60: ("W", REG_CMD, 1 << 3, 0xF), 61: ("Q", REG_OVR_STATUS),
+              62: ("Q", REG_OVR_STATUS), 71: ("W", REG_CMD, 1 << 3, 0xF),
+              73: ("Q", REG_OVR_STATUS), 80: ("W", REG_CMD, 1 << 3, 0x0),
+              82: ("Q", REG_OVR_STATUS)}
+    timeline = Timeline()
+    for cycle in range(90):
+        access = script.get(cycle)
+        if access is not None and access[0] == "Q":
+            timeline.read(access[1])
+        elif access is not None:
+            timeline.write(*access[1:])
+        timeline.port(ovr={50: 1 << 3, 70: 1 << 5}.get(cycle, 0))
+    observed = Observed(timeline)
+    reads = {cycle: observed.reads[cycle][0] for cycle in script if script[cycle][0] == "Q"}
+    assert reads == {52: 0, 53: 0x8, 61: 0x8, 62: 0, 73: 0x20, 82: 0x20}
+
+
+def test_reject_interrupt_on_invalid_blocks():
+    # Every strobed lane of the invalid blocks 100 to 104 is a rejection
+    timeline = Timeline()
+    for cycle in range(130):
+        if cycle in (99, 121):
+            timeline.read(REG_IRQ_STATUS)
+        if cycle == 120:
+            timeline.read(REG_CNT_REJ_INVALID)
+        timeline.port(valid=int(not 100 <= cycle <= 104))
+    observed = Observed(timeline)
+    strobed = sum(bin(observed.inject[cycle][0]).count("1") for cycle in range(100, 105))
+    assert strobed >= 10
+    assert observed.reads[120] == (strobed, 0)
+    assert observed.reads[99][0] & 2 == 0
+    assert observed.reads[121][0] & 2 == 2

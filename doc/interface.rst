@@ -250,7 +250,7 @@ switches model with the flip, so every block uses ``hinv`` computed for its
 own model. The commit timer counts ``COMMIT_INTERVAL`` clocks (at least 128)
 in auto mode only. Snapshot values are clamped to the parameter limits, so a
 staged value outside them is loaded at the limit. ``STATUS.COMMIT_PENDING``
-reads 1 from the request until the flip.
+reads 1 from the cycle after the first request until the flip.
 
 5. Output Stream
 ================
@@ -274,7 +274,8 @@ the one being offered is discarded, which returns the stream to the fixed
 latency. With a continuous stream, ``m_axis_tready`` low for 64 consecutive
 cycles therefore overflows, and 63 cycles do not. ``CMD.DISCARD`` discards the
 held beats in the same way, and with at most one beat held it discards nothing
-and sets no flag. The offered beat is never withdrawn. Every dropped or
+and sets no flag. A block written in the discard cycle itself is kept and
+carries the flag. The offered beat is never withdrawn. Every dropped or
 discarded beat is counted in ``CNT_OVERFLOW``, and the first beat written after
 a discard carries the overflow flag. An overflow never touches calibration
 state.

@@ -11,7 +11,9 @@ fails on the clean tree.
 """
 
 import argparse
+import concurrent.futures
 import json
+import os
 import shutil
 import subprocess
 import sys
@@ -38,7 +40,7 @@ def run_test(tree, test, seed, timeout):
     command = [str(ROOT / "build/venv/bin/python"), "scripts/run_tests.py",
                "--build", "build/ci/test", "--seed", str(seed),
                "--python", str(ROOT / "build/venv/bin/python"),
-               "--select", test, "--timeout", str(timeout)]
+               "--select", test, "--timeout", str(timeout), "--jobs", "1"]
     start = time.monotonic()
     with open(tree / "run.log", "w") as log:
         subprocess.run(command, cwd=tree, stdin=subprocess.DEVNULL, stdout=log,
@@ -74,6 +76,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1, help="Verilator seed")
     parser.add_argument("--ids", default="", help="row ids to run, comma separated")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per run, s")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="rows run side by side")
     args = parser.parse_args()
 
     build = ROOT / args.build
@@ -97,9 +101,8 @@ def main():
             baseline[test] = status
             print(f"baseline {test}: {status} {kind} ({seconds:.0f} s)", flush=True)
 
-    # One copy per row
-    results = []
-    for row in rows:
+    # One copy per row, several rows side by side
+    def run_row(row):
         test = row["test"]
         if not test:
             result, detail = "no-test", "test column is empty"
@@ -114,7 +117,7 @@ def main():
                 status, kind, seconds, log = run_test(tree, test, args.seed, args.timeout)
                 if status == "PASS":
                     result, detail = "survived", f"{seconds:.0f} s"
-                elif status == "FAIL" and kind == "run":
+                elif status == "FAIL" and kind in ("run", "check"):
                     result, detail = "killed", f"{seconds:.0f} s"
                 elif kind == "timeout":
                     result, detail = "timeout", f"no kill, see {log}"
@@ -122,8 +125,11 @@ def main():
                     result, detail = "not-built", f"see {log}"
         if result == "survived" and row["waiver"]:
             result = "waived"
-        results.append((row, result, detail))
         print(f"{row['id']:5} {row['unit']:16} {result:13} {test} {detail}", flush=True)
+        return row, result, detail
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(run_row, rows))
 
     # Report table
     counts = {}
@@ -146,13 +152,13 @@ def main():
     waived = counts.get("waived", 0)
     unrun = sum(counts.get(key, 0) for key in
                 ("no-test", "baseline-fail", "line-gone", "not-built", "timeout"))
-    if survivors > 2:
-        print(f"ERROR: {survivors} survivors without a waiver, at most 2 allowed")
+    if survivors:
+        print(f"ERROR: {survivors} survivors without a waiver")
     if waived > 2:
         print(f"ERROR: {waived} waived survivors, at most 2 allowed")
     if unrun:
         print(f"ERROR: {unrun} rows could not be decided")
-    return 1 if survivors > 2 or waived > 2 or unrun else 0
+    return 1 if survivors or waived > 2 or unrun else 0
 
 
 if __name__ == "__main__":

@@ -576,3 +576,58 @@ and ``|G_1|`` grows with the frequency, so ``phi`` converges faster at higher
 With it, the ``mk_nlms.nlms`` run of ``make test`` brings a timing-model plant
 with every parameter in [-0.1, 0.1] to a parameter mean-square error of
 2.2e-8 within 20,000 samples of the end of the first pass.
+
+11. Implementation Results
+==========================
+
+Each unit is synthesized alone by the stock OpenROAD flow for ASAP7 from
+``syn/config.mk``, and its netlist is timed by OpenSTA with ``syn/sta.tcl`` and
+``syn/constraint.sdc`` at the slow (WC) corner with the 1875 ps clock. The
+mk_nlms run contains mk_nlms_norm, mk_nlms_loop and mk_recip, and the
+mk_farrow_est run contains mk_cos_lookup. The commands are the following, with
+``UNIT`` the module name and ``LIBS`` the list that the same flow command
+prints for ``print-LIB_FILES``::
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
+        WORK_HOME=$PWD/build/caltiming/UNIT DESIGN_NAME=UNIT \
+        SYN_FILE_LIST=rtl/mk_top.f SYNTH_MEMORY_MAX_BITS=40000 synth
+   NETLIST=build/caltiming/UNIT/results/asap7/UNIT/base/1_2_yosys.v \
+        TOP=UNIT LIB_FILES="$LIBS" SDC_FILE=syn/constraint.sdc \
+        REPORT=build/caltiming/UNIT.txt sta -no_init -no_splash -exit syn/sta.tcl
+
+The memory limit is raised because the flow counts the quarter-wave cosine
+table of mk_cos_lookup (2048 x 17 bits) as a memory, although it is mapped to
+gates. The results are listed below. A negative slack is a timing failure.
+
+.. list-table:: Synthesis results at the slow corner, 1875 ps
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack
+     - Worst path
+     - Command
+   * - mk_guard
+     - 1,025
+     - +748.1 ps
+     - ``cfg_guard_ctrl[0]`` to ``reject_line_reg[0]``
+     - above, ``UNIT`` = ``mk_guard``
+   * - mk_farrow_est
+     - 117,140
+     - -108.7 ps
+     - ``g_slot[2].ac_reg[3]`` to ``g_slot[2].re_product_reg[1][43]``
+     - above, ``UNIT`` = ``mk_farrow_est``
+   * - mk_nlms
+     - 228,809
+     - -682.5 ps
+     - ``fe_slot_u[119]`` to ``g_slot[1].u_norm.a1_1_reg[41]``
+     - above, ``UNIT`` = ``mk_nlms``
+
+mk_farrow_est and mk_nlms miss the 1875 ps clock. The worst paths of mk_nlms
+start at ``fe_slot_u``, which the SDC gives an input delay of 30 % of the
+period, although it is a register output of mk_farrow_est (section 9). The
+worst register-to-register path of mk_nlms, from
+``g_slot[1].u_norm.b2_1_reg[4]`` to ``g_slot[1].u_norm.slope_2_reg[23]``, has a
+slack of -240.6 ps. In the failing paths the carry-propagate add after a
+multiply or a sum is mapped as a chain of majority cells, which sets most of
+the delay.

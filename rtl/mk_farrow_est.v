@@ -45,6 +45,8 @@ module mk_farrow_est (
   localparam integer MUL_P_W = MUL_W + COS_W;
   localparam integer GP_W = GE_W + AC_W;
   localparam integer ACC_W = 56;
+  localparam integer ACC_LOW_W = 28;
+  localparam integer ACC_HIGH_W = ACC_W - ACC_LOW_W;
   localparam signed [MUL_P_W-1:0] SCALE_HALF = 42'sd4096;
   localparam signed [GP_W:0] TERM_HALF = 46'sd131072;
   localparam signed [ACC_W-1:0] RESPONSE_HALF = 56'sd262144;
@@ -201,7 +203,7 @@ module mk_farrow_est (
   // ---------------------------------------------------------------------------
   // Stage a steps the phase -d*F, stage b looks up cos and sin in slot 0's
   // table, stage c multiplies in slot 0's front multipliers, stage d
-  // accumulates and stage e writes G_l.
+  // accumulates, stage e resolves the accumulator carry and stage f writes G_l.
   reg run_a_reg;
   reg [ORDER_IDX_W-1:0] order_a_reg;
   reg [TAP_IDX_W-1:0] tap_a_reg;
@@ -424,33 +426,77 @@ module mk_farrow_est (
   // ---------------------------------------------------------------------------
   // Pass accumulation
   // ---------------------------------------------------------------------------
+  // The accumulator is kept as two halves and the carry between them, so each
+  // clock holds a 28-bit add. The carry is folded in at stage e.
   reg signed [MUL_P_W-1:0] pass_cos_reg;
   reg signed [MUL_P_W-1:0] pass_sin_reg;
-  reg signed [  ACC_W-1:0] acc_re_reg;
-  reg signed [  ACC_W-1:0] acc_im_reg;
+  reg [ACC_LOW_W-1:0] acc_re_low_reg;
+  reg [ACC_LOW_W-1:0] acc_im_low_reg;
+  reg [ACC_HIGH_W-1:0] acc_re_high_reg;
+  reg [ACC_HIGH_W-1:0] acc_im_high_reg;
+  reg acc_re_carry_reg;
+  reg acc_im_carry_reg;
+  reg signed [ACC_W-1:0] acc_re_reg;
+  reg signed [ACC_W-1:0] acc_im_reg;
+
+  wire [ACC_W-1:0] pass_cos_wide = {{ACC_W - MUL_P_W{pass_cos_reg[MUL_P_W-1]}}, pass_cos_reg};
+  wire [ACC_W-1:0] pass_sin_wide = {{ACC_W - MUL_P_W{pass_sin_reg[MUL_P_W-1]}}, pass_sin_reg};
+  wire [ACC_LOW_W:0] re_low_sum = {1'b0, acc_re_low_reg} + {1'b0, pass_cos_wide[ACC_LOW_W-1:0]};
+  wire [ACC_LOW_W:0] im_low_sum = {1'b0, acc_im_low_reg} + {1'b0, pass_sin_wide[ACC_LOW_W-1:0]};
 
   always @(posedge clk) begin
     pass_cos_reg <= pass_cos_product;
     pass_sin_reg <= pass_sin_product;
     if (run_d_reg) begin
       if (first_d_reg) begin
-        acc_re_reg <= {{ACC_W - MUL_P_W{pass_cos_reg[MUL_P_W-1]}}, pass_cos_reg};
-        acc_im_reg <= {{ACC_W - MUL_P_W{pass_sin_reg[MUL_P_W-1]}}, pass_sin_reg};
+        acc_re_low_reg   <= pass_cos_wide[ACC_LOW_W-1:0];
+        acc_im_low_reg   <= pass_sin_wide[ACC_LOW_W-1:0];
+        acc_re_high_reg  <= pass_cos_wide[ACC_W-1:ACC_LOW_W];
+        acc_im_high_reg  <= pass_sin_wide[ACC_W-1:ACC_LOW_W];
+        acc_re_carry_reg <= 1'b0;
+        acc_im_carry_reg <= 1'b0;
       end else begin
-        acc_re_reg <= acc_re_reg + {{ACC_W - MUL_P_W{pass_cos_reg[MUL_P_W-1]}}, pass_cos_reg};
-        acc_im_reg <= acc_im_reg + {{ACC_W - MUL_P_W{pass_sin_reg[MUL_P_W-1]}}, pass_sin_reg};
+        acc_re_low_reg <= re_low_sum[ACC_LOW_W-1:0];
+        acc_im_low_reg <= im_low_sum[ACC_LOW_W-1:0];
+        acc_re_high_reg  <= acc_re_high_reg + pass_cos_wide[ACC_W-1:ACC_LOW_W] +
+            {{ACC_HIGH_W - 1{1'b0}}, acc_re_carry_reg};
+        acc_im_high_reg  <= acc_im_high_reg + pass_sin_wide[ACC_W-1:ACC_LOW_W] +
+            {{ACC_HIGH_W - 1{1'b0}}, acc_im_carry_reg};
+        acc_re_carry_reg <= re_low_sum[ACC_LOW_W];
+        acc_im_carry_reg <= im_low_sum[ACC_LOW_W];
       end
     end
   end
 
+  reg run_f_reg;
+  reg last_f_reg;
+  reg unit_f_reg;
+  reg [ORDER_IDX_W-1:0] order_f_reg;
+
   always @(posedge clk) begin
-    if (run_e_reg && last_e_reg) begin
-      if (!cap_model_reg && (order_e_reg == {ORDER_IDX_W{1'b0}})) begin
-        g_re_reg[order_e_reg] <= $signed({{GE_W - GE_FRAC - 1{1'b0}}, 1'b1, {GE_FRAC{1'b0}}});
-        g_im_reg[order_e_reg] <= {GE_W{1'b0}};
+    if (!rst_n) begin
+      run_f_reg <= 1'b0;
+    end else begin
+      run_f_reg <= run_e_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    last_f_reg  <= last_e_reg;
+    unit_f_reg  <= !cap_model_reg && (order_e_reg == {ORDER_IDX_W{1'b0}});
+    order_f_reg <= order_e_reg;
+    acc_re_reg  <= {acc_re_high_reg + {{ACC_HIGH_W - 1{1'b0}}, acc_re_carry_reg}, acc_re_low_reg};
+    acc_im_reg  <= {acc_im_high_reg + {{ACC_HIGH_W - 1{1'b0}}, acc_im_carry_reg}, acc_im_low_reg};
+  end
+
+  always @(posedge clk) begin
+    if (run_f_reg && last_f_reg) begin
+      if (unit_f_reg) begin
+        g_re_reg[order_f_reg] <= $signed({{GE_W - GE_FRAC - 1{1'b0}}, 1'b1, {GE_FRAC{1'b0}}});
+        g_im_reg[order_f_reg] <= {GE_W{1'b0}};
       end else begin
-        g_re_reg[order_e_reg] <= response_word(acc_re_reg);
-        g_im_reg[order_e_reg] <= response_word(acc_im_reg);
+        g_re_reg[order_f_reg] <= response_word(acc_re_reg);
+        g_im_reg[order_f_reg] <= response_word(acc_im_reg);
       end
     end
   end

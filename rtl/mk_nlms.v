@@ -174,8 +174,25 @@ module mk_nlms (
   reg signed [PHI_OP_W-1:0] sweep_phi_reg;
   reg signed [PHI2_W-1:0] sweep_phi2_reg;
 
-  wire signed [PHI_OP_W-1:0] sweep_phi = phi_reg[sweep_lane][PHI_OP_W-1:0];
-  wire signed [PHI2_W-1:0] sweep_phi2 = square_round(sweep_phi);
+  // Only the operand bits of the clamped phi are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PAR_W-1:0] load_phi_first = clamp(est_load_phi[0+:PAR_W], PHI_MAX);
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [PHI_OP_W-1:0] sweep_phi_next_reg;
+
+  // The sweep reads phi one lane ahead, so its square starts from a register.
+  // No write-back lands during a sweep, because the load cancels every slot
+  // that could write before the sweep ends.
+  always @(posedge clk) begin
+    if (est_load) begin
+      sweep_phi_next_reg <= load_phi_first[PHI_OP_W-1:0];
+    end else begin
+      sweep_phi_next_reg <= phi_reg[sweep_count_reg[LANE_IDX_W-1:0]][PHI_OP_W-1:0];
+    end
+  end
+
+  wire signed [PHI_OP_W-1:0] sweep_phi = sweep_phi_next_reg;
+  wire signed [  PHI2_W-1:0] sweep_phi2 = square_round(sweep_phi);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -42,9 +42,8 @@ module mk_nlms_loop (
   localparam integer DELTA_W = 28;  // LSB 2^-22
   localparam integer SUM_W = DELTA_W + 1;
 
-  localparam signed [TERM_SUM_W-1:0] TERM_HALF = 45'sd2097152;
+  localparam signed [TERM_SUM_W:0] TERM_HALF = 46'sd2097152;
   localparam signed [GAIN_P_W-1:0] GAIN_HALF = 48'sd2097152;
-  localparam [GAIN_W-1:0] GAIN_ONE = 24'h40_0000;
   localparam signed [STEP_P_W-1:0] STEP_HALF = 46'sd131072;
   localparam signed [SUM_W-1:0] ALPHA_MAX = ALPHA_LIMIT[SUM_W-1:0];
   localparam signed [SUM_W-1:0] BETA_MAX = BETA_LIMIT[SUM_W-1:0];
@@ -71,20 +70,23 @@ module mk_nlms_loop (
   // ---------------------------------------------------------------------------
   // Each function drops the low bits of its argument by design.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic signed [MODEL_W-2:0] term_round;
+  function automatic signed [MODEL_W-1:0] term_round;
+    input signed [U_W-1:0] whole;
     input signed [TERM_SUM_W-1:0] sum;
-    reg signed [TERM_SUM_W-1:0] rounded;
+    reg signed [TERM_SUM_W:0] rounded;
     begin
-      rounded    = sum + TERM_HALF;
-      term_round = rounded[TERM_SUM_W-1:22];
+      rounded    = $signed({whole, 22'b0}) + sum + TERM_HALF;
+      term_round = rounded[TERM_SUM_W:22];
     end
   endfunction
 
   function automatic signed [MODEL_W-1:0] gain_round;
-    input signed [GAIN_P_W-1:0] product;
+    input signed [BETA_OP_W-1:0] beta;
+    input signed [MODEL_W-1:0] value;
     reg signed [GAIN_P_W-1:0] rounded;
     begin
-      rounded    = product + GAIN_HALF;
+      rounded = $signed({{GAIN_P_W - MODEL_W - 22{value[MODEL_W-1]}}, value, 22'b0}) +
+          beta * value + GAIN_HALF;
       gain_round = rounded[MODEL_W+21:22];
     end
   endfunction
@@ -169,18 +171,14 @@ module mk_nlms_loop (
   reg signed [MODEL_W-1:0] model_2_reg;
   reg signed [MODEL_W-1:0] product_3_reg;
 
+  // u_0 is added above the rounding point, which leaves the sum exact.
   always @(posedge clk) begin
-    model_2_reg <= $signed({u0_1_reg[U_W-1], u0_1_reg}) + term_round(model_sum);
+    model_2_reg <= term_round(u0_1_reg, model_sum);
   end
 
-  wire signed [GAIN_W-1:0] gain = $signed(
-      GAIN_ONE
-  ) + $signed(
-      {{GAIN_W - BETA_OP_W{beta_reg[2][BETA_OP_W-1]}}, beta_reg[2][BETA_OP_W-1:0]}
-  );
-
+  // (2^22 + beta)*P is taken as P*2^22 + beta*P, so no add precedes the multiply.
   always @(posedge clk) begin
-    product_3_reg <= gain_round(gain * model_2_reg);
+    product_3_reg <= gain_round(beta_reg[2][BETA_OP_W-1:0], model_2_reg);
   end
 
   // ---------------------------------------------------------------------------

@@ -43,9 +43,8 @@ module mk_nlms_norm (
   localparam integer NORM_W = 22;  // n, LSB 2^-18
   localparam integer NORM_P_W = MODEL_W + STEP_W + 1;
 
-  localparam signed [TERM_SUM_W-1:0] TERM_HALF = 45'sd2097152;
+  localparam signed [TERM_SUM_W:0] TERM_HALF = 46'sd2097152;
   localparam signed [GAIN_P_W-1:0] GAIN_HALF = 48'sd2097152;
-  localparam [GAIN_W-1:0] GAIN_ONE = 24'h40_0000;
   localparam [DEN_SUM_W-1:0] DEN_BASE = 48'h0100_0000_0200;  // 2^40 + 2^9
   localparam [STEP_P_W-1:0] STEP_HALF = 41'h8_0000;
   localparam signed [NORM_P_W-1:0] NORM_HALF = 46'sd524288;
@@ -68,21 +67,33 @@ module mk_nlms_norm (
   // ---------------------------------------------------------------------------
   // Each function drops the low bits of its argument by design.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic signed [MODEL_W-2:0] term_round;
+  function automatic signed [MODEL_W-1:0] term_round;
+    input signed [U_W-1:0] whole;
     input signed [TERM_SUM_W-1:0] sum;
-    reg signed [TERM_SUM_W-1:0] rounded;
+    reg signed [TERM_SUM_W:0] rounded;
     begin
-      rounded    = sum + TERM_HALF;
-      term_round = rounded[TERM_SUM_W-1:22];
+      rounded    = $signed({whole, 22'b0}) + sum + TERM_HALF;
+      term_round = rounded[TERM_SUM_W:22];
     end
   endfunction
 
   function automatic signed [MODEL_W-1:0] gain_round;
-    input signed [GAIN_P_W-1:0] product;
+    input signed [BETA_OP_W-1:0] beta;
+    input signed [MODEL_W-1:0] value;
     reg signed [GAIN_P_W-1:0] rounded;
     begin
-      rounded    = product + GAIN_HALF;
+      rounded = $signed({{GAIN_P_W - MODEL_W - 22{value[MODEL_W-1]}}, value, 22'b0}) +
+          beta * value + GAIN_HALF;
       gain_round = rounded[MODEL_W+21:22];
+    end
+  endfunction
+
+  function automatic [SQUARE_W-2:0] square;
+    input signed [MODEL_W-1:0] value;
+    reg signed [SQUARE_W-1:0] product;
+    begin
+      product = value * value;
+      square  = product[SQUARE_W-2:0];
     end
   endfunction
 
@@ -160,9 +171,10 @@ module mk_nlms_norm (
   reg signed [MODEL_W-1:0] model_reg[2:8];
   reg signed [MODEL_W-1:0] slope_2_reg;
 
+  // u_0 and u_1 are added above the rounding point, which leaves the sum exact.
   always @(posedge clk) begin
-    model_reg[2] <= $signed({u0_1_reg[U_W-1], u0_1_reg}) + term_round(model_sum);
-    slope_2_reg  <= $signed({u1_1_reg[U_W-1], u1_1_reg}) + term_round(slope_sum);
+    model_reg[2] <= term_round(u0_1_reg, model_sum);
+    slope_2_reg  <= term_round(u1_1_reg, slope_sum);
     for (model_stage = 3; model_stage <= 8; model_stage = model_stage + 1) begin
       model_reg[model_stage] <= model_reg[model_stage-1];
     end
@@ -171,16 +183,13 @@ module mk_nlms_norm (
   // ---------------------------------------------------------------------------
   // Gradient phi term g3
   // ---------------------------------------------------------------------------
-  wire signed [GAIN_W-1:0] gain = $signed(
-      GAIN_ONE
-  ) + $signed(
-      {{GAIN_W - BETA_OP_W{beta_reg[2][BETA_OP_W-1]}}, beta_reg[2]}
-  );
-
+  // (2^22 + beta)*dP is taken as dP*2^22 + beta*dP, so no add precedes the multiply.
   reg signed [MODEL_W-1:0] slope_gain_reg[3:8];
+  reg [SQUARE_W-2:0] model_square_3_reg;
 
   always @(posedge clk) begin
-    slope_gain_reg[3] <= gain_round(gain * slope_2_reg);
+    slope_gain_reg[3]  <= gain_round(beta_reg[2], slope_2_reg);
+    model_square_3_reg <= square(model_reg[2]);
     for (gain_stage = 4; gain_stage <= 8; gain_stage = gain_stage + 1) begin
       slope_gain_reg[gain_stage] <= slope_gain_reg[gain_stage-1];
     end
@@ -189,18 +198,14 @@ module mk_nlms_norm (
   // ---------------------------------------------------------------------------
   // Denominator zeta + 1 + P'^2 + g3^2
   // ---------------------------------------------------------------------------
-  wire signed [SQUARE_W-1:0] model_square = model_reg[3] * model_reg[3];
-  wire signed [SQUARE_W-1:0] slope_square = slope_gain_reg[3] * slope_gain_reg[3];
+  // P'^2 is formed a clock ahead, in parallel with g3.
+  wire [SQUARE_W-2:0] slope_square = square(slope_gain_reg[3]);
 
   // Both squares are positive and below 2^46, so the sum is unsigned.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [DEN_SUM_W-1:0] den_sum = DEN_BASE +
       {{DEN_SUM_W - ZETA_W - 10{1'b0}}, zeta_reg[3], 10'b0} +
-      $unsigned(
-      model_square
-  ) + $unsigned(
-      slope_square
-  );
+      {1'b0, model_square_3_reg} + {1'b0, slope_square};
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [DEN_W-1:0] den_4_reg;

@@ -94,19 +94,20 @@ module mk_recip (
   // ---------------------------------------------------------------------------
   // Newton-Raphson step
   // ---------------------------------------------------------------------------
-  reg [  PROD_W-1:0] product_2_reg;
-  reg [SCALED_W-1:0] scaled_2_reg;
+  // 2^31 - t is formed with the product, so the next stage holds one multiply.
+  wire [  PROD_W-1:0] product = mantissa_1_reg * seed_1_reg;
+
+  reg  [  CORR_W-1:0] correction_2_reg;
+  reg  [SCALED_W-1:0] scaled_2_reg;
 
   always @(posedge clk) begin
-    product_2_reg <= mantissa_1_reg * seed_1_reg;
-    scaled_2_reg  <= {{SEED_SHIFT_MAX{1'b0}}, seed_1_reg} << (EXP_MAX - exponent_1_reg);
+    correction_2_reg <= TWO - {1'b0, product};
+    scaled_2_reg     <= {{SEED_SHIFT_MAX{1'b0}}, seed_1_reg} << (EXP_MAX - exponent_1_reg);
   end
-
-  wire [CORR_W-1:0] correction = TWO - {1'b0, product_2_reg};
 
   // The rounding drops the low bits, and the top bit stays clear.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [NR_W-1:0] refined = scaled_2_reg * correction + NR_HALF;
+  wire [NR_W-1:0] refined = scaled_2_reg * correction_2_reg + NR_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [RECIP_W-1:0] recip_3_reg;

@@ -50,9 +50,13 @@ def run_test(tree, test, seed, timeout):
     if not results_path.is_file():
         return "missing", "", seconds, tree / "run.log"
     results = json.loads(results_path.read_text())
-    if test not in results:
+    # A unit name stands for every run of that unit
+    entries = [entry for name, entry in sorted(results.items())
+               if name == test or name.startswith(test + ".")]
+    if not entries:
         return "missing", "", seconds, tree / "run.log"
-    entry = results[test]
+    failing = [entry for entry in entries if entry["status"] != "PASS"]
+    entry = failing[0] if failing else entries[0]
     return entry["status"], entry["kind"], seconds, entry["log"] or "run.log"
 
 

@@ -101,7 +101,8 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - Carry-save trees per pipeline stage, precomputed ``hinv*phi^l`` and
        an aGSI correction that reuses Pass 1 values. Stage budget 16 clocks,
        total 107.
-     - ``target4_latency``, ``make synth-stage``
+     - ``target4_latency`` (passes). ``make synth-stage`` did not finish on
+       the full stage (known issue).
    * - R10
      - The guard gated updates on the out-of-band monitor, which reads about
        -29 dBFS at start-up from uncorrected offsets alone.
@@ -115,14 +116,16 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - high
      - The stage is parameterized in lanes and taps, and the layout flow runs
        a reduced configuration of the same RTL.
-     - ``make synth-stage``, ``make pnr``
+     - ``make synth-stage`` on the reduced configuration. ``make pnr`` was
+       not run (known issue).
    * - R12
      - Offset and gain as ``(y - alpha)*g`` is three operations in series
        against a two-clock budget.
      - medium
      - ``x = y*g + o`` with the offset and the rounding constant merged into
        the partial products.
-     - ``make synth`` timing of mk_ogcorr
+     - Not run yet. ``make synth`` of the whole design was not run (known
+       issue).
    * - R13
      - Subtracting the mean beta at commit leaves a gain mismatch, because
        gain is multiplicative. Even sub-ADCs at beta 0.10 and odd ones at 0
@@ -138,7 +141,8 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - high
      - The offered beat stays until accepted, and only the beats behind it
        are discarded, on overflow and on the discard command.
-     - ``mk_axis_out`` unit test, ``backpressure`` with its stability check
+     - ``mk_axis_out`` unit test, ``backpressure`` with its stability check,
+       ``make formal`` (mk_axis_out proof)
    * - R15
      - A rollback loaded mean-removed parameters into the estimator, moving
        every beta and phi by the common trim error.
@@ -161,4 +165,5 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
        and the plan's tables disagreed on whether the sequence restarts.
      - medium
      - One rule, the same as R1, defined on absolute sample indices.
-     - ``mk_calsched`` unit test (63 to 7 at every residue)
+     - ``mk_calsched`` unit test (63 to 7 at every residue), model tests,
+       ``make formal`` (mk_calsched spacing proof)

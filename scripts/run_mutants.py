@@ -7,7 +7,9 @@
 Each row is applied to its own copy of the tree under the build folder. Only a
 failing test run counts as a kill. A build error, a vanished line or a
 wall-clock timeout is reported and fails the target, as does a test that
-fails on the clean tree.
+fails on the clean tree. A survivor whose waiver reads "equivalent: <file>"
+is resolved only when that eqy proof passes on the copy, with the clean file
+under gold/ as gold and the mutated file as gate.
 """
 
 import argparse
@@ -74,6 +76,27 @@ def apply_row(tree, row):
     return True
 
 
+def run_proof(tree, row, timeout):
+    """Run the row's eqy proof in its tree; return (passed, detail)."""
+    proof = ROOT / row["waiver"].split(":", 1)[1].strip()
+    if not proof.is_file():
+        return False, f"{proof.relative_to(ROOT)} is missing"
+    command = ["eqy", "-f", "-j", "1", "-d", "eqy", str(proof)]
+    start = time.monotonic()
+    try:
+        with open(tree / "eqy.log", "w") as log:
+            subprocess.run(command, cwd=tree, stdin=subprocess.DEVNULL, stdout=log,
+                           stderr=subprocess.STDOUT, timeout=timeout,
+                           env=dict(os.environ, TMPDIR="/tmp"))
+    except subprocess.TimeoutExpired:
+        return False, f"eqy timed out, see {tree / 'eqy.log'}"
+    seconds = time.monotonic() - start
+    lines = (tree / "eqy.log").read_text(errors="replace").splitlines()
+    if lines and "DONE (PASS, rc=0)" in lines[-1]:
+        return True, f"{proof.relative_to(ROOT)} {seconds:.0f} s"
+    return False, f"eqy did not pass, see {tree / 'eqy.log'}"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/mutants", help="build folder")
@@ -115,6 +138,9 @@ def main():
         else:
             tree = build / row["id"]
             make_copy(tree)
+            gold = tree / "gold" / row["file"]
+            gold.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copyfile(tree / row["file"], gold)
             if not apply_row(tree, row):
                 result, detail = "line-gone", f"{row['file']}:{row['line']} no longer holds the old text"
             else:
@@ -127,7 +153,10 @@ def main():
                     result, detail = "timeout", f"no kill, see {log}"
                 else:
                     result, detail = "not-built", f"see {log}"
-        if result == "survived" and row["waiver"]:
+        if result == "survived" and row["waiver"].startswith("equivalent:"):
+            passed, detail = run_proof(build / row["id"], row, args.timeout)
+            result = "equivalent" if passed else "unproved"
+        elif result == "survived" and row["waiver"]:
             result = "waived"
         print(f"{row['id']:5} {row['unit']:16} {result:13} {test} {detail}", flush=True)
         return row, result, detail
@@ -155,7 +184,7 @@ def main():
     survivors = counts.get("survived", 0)
     waived = counts.get("waived", 0)
     unrun = sum(counts.get(key, 0) for key in
-                ("no-test", "baseline-fail", "line-gone", "not-built", "timeout"))
+                ("no-test", "baseline-fail", "line-gone", "not-built", "timeout", "unproved"))
     if survivors:
         print(f"ERROR: {survivors} survivors without a waiver")
     if waived > 2:

@@ -12,8 +12,13 @@ module mk_farrow_est_sva (
     input logic       held_1_reg,
     input logic [2:0] use_2_reg,
     input logic [2:0] fe_slot_use,
-    input logic       fe_busy
+    input logic       fe_busy,
+    input logic       pass_started_reg,
+    input logic [8:0] pass_age_reg,
+    input logic       run_a_reg
 );
+
+  localparam integer HOLD_END = 272;
 
   // The pass borrows slot 0's table and multipliers only from held slots.
   a_table_free :
@@ -23,6 +28,12 @@ module mk_farrow_est_sva (
   a_multiplier_free :
   assert property (@(posedge clk) disable iff (!rst_n) run_c_reg |-> !use_2_reg[0]);
 
+  // Control state after a reset, also one during a pass
+  a_reset_state :
+  assert property (@(posedge clk) !rst_n |=> !pass_started_reg && pass_age_reg == HOLD_END &&
+      !run_a_reg)
+  else $error("pass state not at its reset value after a reset");
+
   // A slot taken while a pass held it never reaches mk_nlms.
   a_held_unused :
   assert property (@(posedge clk) disable iff (!rst_n) fe_busy |-> ##5 (fe_slot_use == 3'b000));
@@ -30,14 +41,17 @@ module mk_farrow_est_sva (
 endmodule
 
 bind mk_farrow_est mk_farrow_est_sva u_mk_farrow_est_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .run_b_reg     (run_b_reg),
-    .run_c_reg     (run_c_reg),
-    .gd_slot_accept(gd_slot_accept),
-    .auto_1_reg    (auto_1_reg),
-    .held_1_reg    (held_1_reg),
-    .use_2_reg     (use_2_reg),
-    .fe_slot_use   (fe_slot_use),
-    .fe_busy       (fe_busy)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .run_b_reg       (run_b_reg),
+    .run_c_reg       (run_c_reg),
+    .gd_slot_accept  (gd_slot_accept),
+    .auto_1_reg      (auto_1_reg),
+    .held_1_reg      (held_1_reg),
+    .use_2_reg       (use_2_reg),
+    .fe_slot_use     (fe_slot_use),
+    .fe_busy         (fe_busy),
+    .pass_started_reg(pass_started_reg),
+    .pass_age_reg    (pass_age_reg),
+    .run_a_reg       (run_a_reg)
 );

@@ -12,7 +12,11 @@ module mk_pbank_sva (
     input logic       active_reg,
     input logic       target_reg,
     input logic       write_valid,
-    input logic [7:0] holdoff_reg
+    input logic [7:0] holdoff_reg,
+    input logic       mean_reg,
+    input logic       issue_reg,
+    input logic [4:0] issue_item_reg,
+    input logic       inc_commit_reg
 );
 
   localparam integer HOLDOFF = 128;
@@ -56,6 +60,13 @@ module mk_pbank_sva (
   // A start always follows a pending request
   a_start_pending :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> pending_reg);
+
+  // Control state after a reset, also one that cuts a commit short
+  a_reset_state :
+  assert property (@(posedge clk) !rst_n |=> !pending_reg && !busy_reg && holdoff_reg == 0 &&
+      !active_reg && !target_reg && !mean_reg && !issue_reg && issue_item_reg == 0 &&
+      !inc_commit_reg)
+  else $error("control state not at its reset value after a reset");
 
   // A commit flips within its schedule
   a_flip_bound :

@@ -419,6 +419,18 @@ module tb_mk_nlms;
     if (flags[0] && !(mse_final < MSE_LIMIT))
       fail($sformatf("no convergence, mse %.3e", mse_final));
 
+    // Reset during a pass, checked by the bound reset assertions
+    @(negedge clk);
+    res_slot_valid = '0;
+    res_blk_valid  = 1'b0;
+    cfg_ref_freq   = cfg_ref_freq + 32'h0100_0000;
+    repeat (8) @(negedge clk);
+    if (!fe_busy) fail("no pass running before the reset");
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;

@@ -109,7 +109,15 @@ class BankModel:
                 "banks": [{key: list(values) for key, values in bank.items()}
                           for bank in self.banks]}
 
+    def reset(self):
+        commits = self.commits
+        self.__init__()
+        self.commits = commits
+
     def step(self, cycle, inputs):
+        if inputs["rst"]:
+            self.reset()
+            return
         mode = inputs["mode"]
         interval = max(inputs["interval"], 128)
         timer_hit = mode == MODE_AUTO and self.timer + 1 >= interval
@@ -172,7 +180,7 @@ def random_params(rng, spread=1.0):
 
 def stimulus(rng):
     """Yield the inputs of every cycle after reset."""
-    state = {"mode": MODE_AUTO, "model": 0, "cm": 1, "interval": 0x400, "cmd": 0}
+    state = {"mode": MODE_AUTO, "model": 0, "cm": 1, "interval": 0x400, "cmd": 0, "rst": 0}
     est = list(random_params(rng, 0.4))
     stage = [[0] * LANES for _ in range(3)]
 
@@ -262,6 +270,21 @@ def stimulus(rng):
         yield from run(rng.randrange(1, 120))
     yield from run(300, mode=MODE_FREEZE)
 
+    # Reset while a request waits out the holdoff, then while a commit runs
+    yield from run(300, model=0, cm=1)
+    yield from command()
+    yield from run(80)
+    yield from command()
+    yield from run(10)
+    yield from run(2, rst=1)
+    yield from run(300, rst=0)
+    yield from command()
+    yield from run(40)
+    yield from run(3, rst=1)
+    yield from run(300, rst=0)
+    yield from command()
+    yield from run(300)
+
 
 # -----------------------------------------------------------------------------
 # Files
@@ -287,7 +310,8 @@ def main():
                                  f"{inputs['interval']:05x}", f"{inputs['cmd']:x}"]
                                 + [pack(inputs[name], PAR_W) for name in
                                    ("est_alpha", "est_beta", "est_phi",
-                                    "stage_alpha", "stage_beta", "stage_phi")]) + "\n")
+                                    "stage_alpha", "stage_beta", "stage_phi")]
+                                + [f"{inputs['rst']:x}"]) + "\n")
             result = model.outputs(inputs)
             line = [f"{result['active']:x}", f"{result['model']:x}", f"{result['pending']:x}",
                     f"{result['inc']:x}", f"{result['est_load']:x}",

@@ -95,7 +95,7 @@ module tb_mk_pbank;
   logic [LANES*17-1:0] read_hp2;
   logic [LANES*14-1:0] read_hp3;
   bank_t dut_bank[2];
-  logic [3:0] exp_mode, exp_model, exp_cm, exp_cmd;
+  logic [3:0] exp_mode, exp_model, exp_cm, exp_cmd, exp_rst;
   logic [19:0] exp_interval;
   logic exp_active, exp_bank_model, exp_pending, exp_inc, exp_load;
   logic [VEC_W-1:0] exp_load_alpha, exp_load_beta, exp_load_phi;
@@ -128,6 +128,7 @@ module tb_mk_pbank;
   integer flips = 0;
   integer loads = 0;
   integer pending_cycles = 0;
+  integer resets = 0;
 
   task automatic check(input string what, input logic [1023:0] got, input logic [1023:0] want);
     if (got !== want) begin
@@ -210,7 +211,7 @@ module tb_mk_pbank;
     forever begin
       count = $fscanf(
           stim_file,
-          "%h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h\n",
           exp_mode,
           exp_model,
           exp_cm,
@@ -221,14 +222,16 @@ module tb_mk_pbank;
           est_phi,
           cfg_stage_alpha,
           cfg_stage_beta,
-          cfg_stage_phi
+          cfg_stage_phi,
+          exp_rst
       );
-      if (count != 11) break;
+      if (count != 12) break;
       cfg_mode = exp_mode[1:0];
       cfg_model = exp_model[0];
       cfg_cm_remove = exp_cm[0];
       cfg_commit_interval = exp_interval;
       cmd_commit = exp_cmd[0];
+      rst_n = !exp_rst[0];
       count = $fscanf(
           expect_file,
           "%h %h %h %h %h %h %h %h",
@@ -294,6 +297,12 @@ module tb_mk_pbank;
       if (inc_commit) flips++;
       if (commit_pending) pending_cycles++;
 
+      // A reset ends every block in flight
+      if (!rst_n) begin
+        for (int i = 0; i < IN_FLIGHT; i++) flight_valid[i] = 1'b0;
+        resets++;
+      end
+
       @(negedge clk);
       cycle++;
       if (cycle > 200000) begin
@@ -304,11 +313,12 @@ module tb_mk_pbank;
 
     if (cycle < 1000) begin
       $display("TEST FAILED: only %0d cycles of stimulus", cycle);
-    end else if (flips < 10 || loads < 2) begin
-      $display("TEST FAILED: too few events, %0d flips, %0d manual loads", flips, loads);
+    end else if (flips < 10 || loads < 2 || resets < 2) begin
+      $display("TEST FAILED: too few events, %0d flips, %0d manual loads, %0d reset cycles", flips,
+               loads, resets);
     end else if (errors == 0) begin
-      $display("cycles %0d, flips %0d, manual loads %0d, pending cycles %0d", cycle, flips, loads,
-               pending_cycles);
+      $display("cycles %0d, flips %0d, manual loads %0d, pending cycles %0d, reset cycles %0d",
+               cycle, flips, loads, pending_cycles, resets);
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d mismatches", errors);

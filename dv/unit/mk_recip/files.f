@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/mk_recip.v
+dv/unit/mk_recip/tb_mk_recip.sv

@@ -85,11 +85,11 @@ endef
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab formal mutants coverage
 
 help:
 	@echo "targets: venv lint format test elab coeffs-check study synth-stage synth pnr"
-	@echo "         mutants-draw mutants coverage formal clean   (ci = lint test elab)"
+	@echo "         mutants-draw mutants coverage formal clean   (ci = lint test elab formal mutants coverage)"
 
 # -----------------------------------------------------------------------------
 # Python environment
@@ -243,9 +243,11 @@ elab:
 # -----------------------------------------------------------------------------
 ORFS = env -u MAKEFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 
+# A full stage is mapped module by module with the ABC area script. Flat
+# mapping with the speed script did not finish within an hour.
 ORFS_STAGE = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(BUILD)/syn/stage) DESIGN_NAME=mk_gsi_stage \
-  SYN_FILE_LIST=$(STAGE_LIST)
+  SYN_FILE_LIST=$(STAGE_LIST) SYNTH_HIERARCHICAL=1 ABC_AREA=1
 ORFS_TOP   = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(BUILD)/syn/top) DESIGN_NAME=mk_top \
   SYN_FILE_LIST=$(TOP_LIST)
@@ -278,8 +280,14 @@ synth:
 	@$(call run_sta,$(ORFS_TOP),mk_top,$(BUILD)/syn/top_report.txt)
 	@cat $(BUILD)/syn/top_report.txt
 
+# The reduced stage is timed after synthesis, before the layout steps start.
 pnr:
+	@$(call require_tools,$(YOSYS) $(STA))
 	@$(call require_files,$(STAGE_LIST) $(FLOW_HOME)/Makefile)
+	@mkdir -p $(BUILD)/syn
+	$(ORFS_PNR) synth
+	@$(call run_sta,$(ORFS_PNR),mk_gsi_stage,$(BUILD)/syn/pnr_synth_report.txt)
+	@sed -n '1,/^Startpoint/p' $(BUILD)/syn/pnr_synth_report.txt | sed '$$d'
 	$(ORFS_PNR)
 
 # -----------------------------------------------------------------------------
@@ -290,7 +298,8 @@ mutants-draw:
 	$(PYTHON) scripts/draw_mutants.py
 
 mutants: $(VENV_STAMP)
-	$(VENV_PYTHON) scripts/run_mutants.py --build $(BUILD)/mutants --seed $(SEED)
+	@$(call require_tools,$(VERILATOR) eqy $(YOSYS))
+	$(VENV_PYTHON) scripts/run_mutants.py --build $(BUILD)/mutants --seed $(SEED) --timeout 1800
 
 # -----------------------------------------------------------------------------
 # Formal proofs and coverage
@@ -299,9 +308,11 @@ formal:
 	@$(call require_tools,sby $(YOSYS) yices-smt2)
 	dv/formal/run_formal.sh $(abspath $(BUILD)/formal)
 
-coverage:
-	@echo "ERROR: make $@ is not built yet"
-	@exit 1
+coverage: $(VENV_STAMP)
+	@$(call require_tools,$(VERILATOR) verilator_coverage)
+	$(VENV_PYTHON) scripts/coverage.py --build $(BUILD)/coverage --seed $(SEED) \
+	  --python $(VENV_PYTHON)
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/ci $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/ci $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal \
+	  $(BUILD)/coverage

@@ -43,8 +43,8 @@ that needs it.
 2. Targets
 ==========
 
-The table lists every target. ``make ci`` runs lint, test and elab, and it is
-the command that continuous integration runs.
+The table lists every target. ``make ci`` runs lint, test, elab, formal,
+mutants and coverage, and it is the command that continuous integration runs.
 
 .. list-table:: Make targets
    :header-rows: 1
@@ -83,12 +83,20 @@ the command that continuous integration runs.
    * - ``pnr``
      - stock layout flow on the reduced stage
      - no
-   * - ``mutants-draw``, ``mutants``
-     - draws one-line RTL faults, then runs each against its test
+   * - ``mutants-draw``
+     - draws one-line RTL faults into the mutant table
      - no
-   * - ``coverage``, ``formal``
-     - not built yet, so both fail with a message
-     - no
+   * - ``mutants``
+     - runs each drawn fault against its test, and runs the equivalence
+       proof of a row that holds one
+     - yes
+   * - ``formal``
+     - SymbiYosys proofs of ``dv/formal`` (Merak-TIADC Formal Verification)
+     - yes
+   * - ``coverage``
+     - line and branch coverage of ``rtl/`` over every unit and top-level
+       test, with the test plan's cover points (Merak-TIADC Code Coverage)
+     - yes
 
 3. Lint
 =======
@@ -260,8 +268,9 @@ test on a clean copy of the tree, then applies each row to its own copy in
 ``build/mutants/<id>/`` and runs its test there. Only a failing test run,
 including its cycle watchdog, is a kill. A build error, a line that no longer
 holds the old text, an empty test column, a test that fails on the clean tree
-and a wall-clock time-out are reported and fail the target, and so do more
-than two survivors without a waiver or more than two waived survivors. The
+and a wall-clock time-out are reported and fail the target, and so do any
+survivor without a waiver, more than two waived survivors and an equivalence
+proof that does not pass. The
 table of results is ``build/mutants/report.txt``.
 
 9. Continuous Integration
@@ -269,9 +278,9 @@ table of results is ``build/mutants/report.txt``.
 
 ``.ci/run`` checks that the tools are on the path, installs ``python3-venv``
 only when the Python lacks it, prints the tool versions, runs ``make venv``
-and then ``make -k ci``, so lint, test and elab all run even when one fails.
-It repeats the test summary as its last line. The synthesis, layout,
-mutation, study, coverage and formal targets are not run in CI.
+and then ``make -k ci``, so every check of ``ci`` runs even when one fails.
+It repeats the test summary as its last line. The synthesis, layout and
+study targets are not run in CI.
 
 10. Run Times
 =============

@@ -181,20 +181,125 @@ bound checker ``dv/sva/mk_gsi_stage_sva.sv`` checks latency and tag
 pass-through, pass-through of inactive blocks and zero output of invalid
 blocks.
 
-8. Synthesis
-============
+8. Synthesis Results
+====================
 
-One full stage is synthesized and timed at the slow corner with
-``make synth-stage``. The results are listed below.
+The stage is synthesized by the synthesis step of the stock OpenROAD flow for
+ASAP7 with RVT cells. OpenSTA then times the netlist with ``syn/sta.tcl`` at
+the slow corner (WC) against the 1875 ps clock of ``syn/constraint.sdc``.
+Paths from ``rst_n`` are not timed before placement. The reduced configuration
+is the one of the layout flow (``LANE_COUNT`` 4, ``LPF_HALF_LENGTH`` 12 and
+``VDF_HALF_LENGTH`` 4).
 
-.. list-table:: Synthesis of one stage
+8.1 Runs
+--------
+
+The reduced runs use the flow command of ``make pnr`` below, with the options
+given in the table, and each netlist is timed as the ``run_sta`` helper of the
+Makefile does. ``make pnr`` makes the first reduced run and writes its timing
+to ``build/syn/pnr_synth_report.txt`` before the layout steps start.
+
+.. code-block:: sh
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/stage/config.mk \
+     WORK_HOME=$PWD/build/syn/pnr synth
+
+The full stage is run by ``make synth-stage``, which maps it module by module
+with the ABC area script (``SYNTH_HIERARCHICAL=1``, ``ABC_AREA=1``). Every run
+was made from a copy of the repository on the shared 8-core machine. The run
+time is that of the synthesis step, and timing the reduced stage takes less
+than 30 s more. The results are listed below.
+
+.. list-table:: Synthesis runs at 1875 ps, slow corner
    :header-rows: 1
 
-   * - Item
-     - Value
-   * - Generic gates entering technology mapping
-     - 1.51 million
-   * - Cells after mapping
-     - not measured, the run did not finish
-   * - Worst slack at 1875 ps
-     - not measured, the run did not finish
+   * - Configuration
+     - Mapping
+     - Cells
+     - Worst slack
+     - Command
+     - Run time
+   * - reduced
+     - flat, ABC speed script (flow default)
+     - 104,632
+     - +103.4 ps
+     - ``make pnr``, synthesis and timing
+     - 10 min 27 s
+   * - reduced
+     - flat, ABC area script
+     - 119,843
+     - +503.3 ps
+     - flow command with ``ABC_AREA=1``
+     - 3 min 48 s
+   * - reduced
+     - by module, ABC area script
+     - 242,407
+     - +338.1 ps
+     - flow command with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``
+     - 4 min 20 s
+   * - full
+     - flat, ABC speed script (flow default)
+     - not measured
+     - not measured
+     - ``make synth-stage`` without the two options
+     - did not finish, stopped after more than an hour in ABC mapping of
+       1.51 million generic gates
+   * - full
+     - by module, ABC area script
+     - FULL_CELLS
+     - FULL_SLACK
+     - ``make synth-stage``
+     - FULL_TIME
+
+Every reduced run meets timing. The ABC area script gives the faster netlist
+as well as the shorter run. Mapping module by module doubles the cell count of
+the reduced stage, because the constant rows of a carry-save tree cannot be
+folded into ``mk_gsi_csa`` when that module is mapped on its own. The cell
+count of such a run therefore overstates the area.
+
+8.2 Critical Paths of the Reduced Stage
+---------------------------------------
+
+The five endpoint groups with the least slack in the flow-default run of the
+reduced stage are listed below with the pipeline clock of section 4 that ends
+in them. A group collects the replicas of one register over lanes, slots and
+bits.
+
+.. list-table:: Worst endpoint groups, reduced stage, flow-default mapping
+   :header-rows: 1
+
+   * - Endpoint group
+     - Clock
+     - Operation
+     - Worst slack
+   * - ``agsi_i.total_reg``
+     - 9
+     - sum ``Rg * 2^20 + A`` from the aGSI products
+     - +103.4 ps
+   * - ``g_pass2[*].pass2_i.p1_reg``
+     - 13
+     - product ``hp_1 * V_1``
+     - +103.6 ps
+   * - ``g_pass2[*].pass2_i.hy_reg``
+     - 13
+     - product ``hinv * y``
+     - +133.0 ps
+   * - ``g_pass2[*].pass2_i.p3_reg``
+     - 13
+     - product ``hp_3 * V_3``
+     - +135.8 ps
+   * - ``agsi_i.g_slot[*].g_back[*].g_earlier[*].g_pair.product_reg``
+     - 8
+     - aGSI products
+     - +147.3 ps
+
+The Pass 1 and Pass 2 carry-save trees of clocks 6 and 11 keep at least
+399 ps and 572 ps of slack in the same run.
+
+The multipliers have the same widths in both configurations, so their margins
+hold for the full stage. The sums do not. In the reduced stage the aGSI sum of
+a reserved sample adds three products, and the Pass 1 and Pass 2 trees have 97
+and 33 rows. In the full stage the aGSI sum takes up to twelve earlier samples,
+and the trees have 380 and up to 128 rows. The aGSI sum of clock 9 is therefore
+the path most likely to fail in the full stage, and only the full run can
+show it.

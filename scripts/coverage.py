@@ -25,6 +25,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 # the top-level build leaves them out. Their figures come from the unit
 # testbenches.
 TOP_UNINSTRUMENTED = ["rtl/mk_gsi_tap_sum.v", "rtl/mk_cos_table.vh"]
+# the requirement's least share of line points and of branch points
 LIMIT_PERCENT = 90.0
 EXCLUSIONS = ROOT / "dv/coverage_exclusions.txt"
 TEST_PLAN = ROOT / "doc/verification.rst"
@@ -365,6 +366,9 @@ def analyse(merged, exclusions):
 
 
 def write_report(build, files, user, plan_rows, exclusions, limit):
+    def figures(pair):
+        return f"{percent(*pair):6.1f}% {pair[0]:>4}/{pair[1]:<4}"
+
     lines = ["Line and branch coverage of rtl/, every test merged", "",
              f"{'file':28} {'lines':>15} {'branches':>15} {'excluded':>9}", "-" * 70]
     totals = {"line": [0, 0], "branch": [0, 0], "excluded": 0}
@@ -374,16 +378,14 @@ def write_report(build, files, user, plan_rows, exclusions, limit):
             totals[kind][0] += entry[kind][0]
             totals[kind][1] += entry[kind][1]
         totals["excluded"] += entry["excluded"]
-        lines.append(f"{Path(file).name:28} "
-                     f"{percent(*entry['line']):6.1f}% {entry['line'][0]:>4}/{entry['line'][1]:<4}"
-                     f"{percent(*entry['branch']):6.1f}% {entry['branch'][0]:>4}/{entry['branch'][1]:<4}"
+        lines.append(f"{Path(file).name:28} {figures(entry['line'])}{figures(entry['branch'])}"
                      f"{entry['excluded']:>9}")
     lines += ["-" * 70,
-              f"{'total':28} "
-              f"{percent(*totals['line']):6.1f}% {totals['line'][0]:>4}/{totals['line'][1]:<4}"
-              f"{percent(*totals['branch']):6.1f}% {totals['branch'][0]:>4}/{totals['branch'][1]:<4}"
+              f"{'total':28} {figures(totals['line'])}{figures(totals['branch'])}"
               f"{totals['excluded']:>9}",
               f"limit {limit:.0f}% of lines and of branches", ""]
+
+    # Files outside the totals
     pointless = sorted(str(path.relative_to(ROOT)) for path in ROOT.glob("rtl/*.v")
                        if str(path.relative_to(ROOT)) not in files)
     if pointless:
@@ -391,9 +393,8 @@ def write_report(build, files, user, plan_rows, exclusions, limit):
                      + ", ".join(Path(name).name for name in pointless))
     for file, entry in sorted(files.items()):
         if file not in counted:
-            lines.append(f"not counted: {file}, lines {percent(*entry['line']):.1f}% "
-                         f"{entry['line'][0]}/{entry['line'][1]}, branches "
-                         f"{percent(*entry['branch']):.1f}% {entry['branch'][0]}/{entry['branch'][1]}")
+            lines.append(f"not counted: {file}, lines {figures(entry['line']).strip()}, "
+                         f"branches {figures(entry['branch']).strip()}")
     lines.append("")
 
     lines.append("Test plan cover points")
@@ -412,7 +413,8 @@ def write_report(build, files, user, plan_rows, exclusions, limit):
     lines.append("")
     lines.append("Exclusions")
     for exclusion in exclusions:
-        lines.append(f"  {exclusion.file} {exclusion.text}: {len(exclusion.points)} points, "
+        count = len(exclusion.points)
+        lines.append(f"  {exclusion.file} {exclusion.text}: {count} point{'s' * (count != 1)}, "
                      f"{exclusion.reason}")
     (build / "report.txt").write_text("\n".join(lines) + "\n")
 
@@ -440,8 +442,6 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per run, s")
     parser.add_argument("--build-timeout", type=int, default=2400,
                         help="wall-clock limit per build, s")
-    parser.add_argument("--limit", type=float, default=LIMIT_PERCENT,
-                        help="least percentage of lines and of branches")
     parser.add_argument("--jobs", type=int, default=0,
                         help="builds side by side, passed to run_tests.py when given")
     parser.add_argument("--no-run", action="store_true",
@@ -501,7 +501,8 @@ def main():
                                   "--annotate-min", "1", merged_file],
                                  build / "annotate.log", args.timeout)
     if code != 0:
-        problems.append(f"verilator_coverage --annotate failed, see {runner.rel(build / 'annotate.log')}")
+        problems.append("verilator_coverage --annotate failed, see "
+                        f"{runner.rel(build / 'annotate.log')}")
 
     # Figures
     try:
@@ -514,13 +515,13 @@ def main():
     if not files:
         problems.append("the coverage data holds no rtl/ points")
     plan_rows, missed = check_plan(plan, read_cover_counts([test for _, test in RAN]))
-    totals, lines = write_report(build, files, user, plan_rows, exclusions, args.limit)
+    totals, lines = write_report(build, files, user, plan_rows, exclusions, LIMIT_PERCENT)
     print("\n".join(lines))
 
     for kind in ("line", "branch"):
         figure = percent(*totals[kind])
-        if figure < args.limit:
-            problems.append(f"{kind} coverage {figure:.1f}% is below {args.limit:.0f}%")
+        if figure < LIMIT_PERCENT:
+            problems.append(f"{kind} coverage {figure:.1f}% is below {LIMIT_PERCENT:.0f}%")
     for name in missed:
         problems.append(f"test plan cover point not hit: {name}")
     for key, point in user:

@@ -358,7 +358,8 @@ values in hexadecimal.
      - ``CTRL``
      - RW
      - 00000168
-     - 1:0 MODE, 2 MODEL, 3 FORM (1 aGSI), 6:4 ITER, 7 EST_LMS, 8 CM_REMOVE
+     - 1:0 MODE, 2 MODEL, 3 FORM (1 aGSI), 6:4 ITER (7 acts as 6), 7 EST_LMS,
+       8 CM_REMOVE
    * - 0x008
      - ``MSIGMA``
      - RW

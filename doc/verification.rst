@@ -424,5 +424,38 @@ not reached.
 5. Results
 ==========
 
-Results are recorded here from ``make test`` once ``check.py`` runs as part
-of it. No result has been recorded from ``make test`` yet.
+The results below come from one ``make test`` run on seed 1 on a fresh clone,
+with ``check.py`` comparing every top-level run with the bit-accurate model.
+Every test passed except ``target3_robustness``, which is a listed known
+failure. The table gives the figures that the tests measure.
+
+.. list-table:: Measured results (make test, seed 1)
+   :header-rows: 1
+
+   * - Test
+     - Measured
+     - Limit
+   * - ``target1_accuracy``
+     - SNDR 59.36 dB against 59.54 dB for the double-precision model, worst
+       interleave spur -83.6 dBFS
+     - 1 dB below the model, -80 dBFS
+   * - ``target2_convergence``
+     - mean over 32 seeds of the parameter MSE: alpha 8.2e-9, beta 4.1e-8,
+       phi 2.5e-8
+     - 1e-6
+   * - ``target3_robustness``
+     - largest parameter move 0.30, reject flag clear on spoiled blocks, SNDR
+       13.8 dB (fails, outlier gate and watchdog not built)
+     - 1e-3, every event flagged
+   * - ``target4_latency``
+     - 1,620 beats at 107 cycles over 112 mode settings
+     - fixed, at most 120
+   * - ``converge``, ``bandwidth``, ``smoke``
+     - SNDR 56.7 dB, 55.8 dB and 61.3 dB
+     - 50 dB
+   * - every top-level test
+     - exact match of every beat, strobe, DAC word and APB response
+     - exact
+
+The unit testbenches (``dv/unit``) and the model tests all passed in the same
+run. Code coverage is reported in the Merak-TIADC Code Coverage document.

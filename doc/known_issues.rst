@@ -69,3 +69,19 @@ are reported without failing it. The table lists the open items.
      - The strobe register holds the cycle-0 strobes at reset, and an AND
        with ``rst_n`` keeps the port low during reset. It is the only output
        that does not leave a register directly.
+   * - Two reachable coverage points are never hit
+     - ``mk_axis_out`` lines 121 to 123 (the offered beat is taken while the
+       second register is held and a FIFO read returns) and ``mk_calsched``
+       lines 235 and 236 (saturation of the distance counter). Coverage is
+       99.4% of line points and 100% of branch points, but Verilator places
+       no point on a continuous assignment, so most of the datapath is judged
+       by the model comparison instead.
+   * - Formal proofs leave the arithmetic out
+     - The slot-phase arithmetic of ``mk_calsched`` and the update arithmetic
+       of ``mk_nlms`` are not proved, and the bank hold-off is proved on the
+       bank write enables rather than on the bank values.
+   * - One mutant is waived
+     - M09 changes an aGSI product by one LSB, which shows only when a
+       rounded sum lies within 14 LSB of a rounding step, about 1.3e-5 of
+       corrected samples. No directed test reaches it yet.
+

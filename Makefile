@@ -244,7 +244,8 @@ elab:
 ORFS = env -u MAKEFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 
 # A full stage is mapped module by module with the ABC area script. Flat
-# mapping with the speed script did not finish within an hour.
+# mapping with the speed script did not finish within an hour. Nets between
+# modules are left unbuffered, so paths from high-fanout registers read slow.
 ORFS_STAGE = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(BUILD)/syn/stage) DESIGN_NAME=mk_gsi_stage \
   SYN_FILE_LIST=$(STAGE_LIST) SYNTH_HIERARCHICAL=1 ABC_AREA=1

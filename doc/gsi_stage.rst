@@ -246,12 +246,13 @@ than 30 s more. The results are listed below.
        1.51 million generic gates
    * - full
      - by module, ABC area script
-     - FULL_CELLS
-     - FULL_SLACK
+     - 2,674,146
+     - -2034.5 ps
      - ``make synth-stage``
-     - FULL_TIME
+     - 68 min 16 s
 
-Every reduced run meets timing. The ABC area script gives the faster netlist
+Every reduced run meets timing, and the full stage does not. The ABC area
+script gives the faster netlist
 as well as the shorter run. Mapping module by module doubles the cell count of
 the reduced stage, because the constant rows of a carry-save tree cannot be
 folded into ``mk_gsi_csa`` when that module is mapped on its own. The cell
@@ -300,6 +301,28 @@ The multipliers have the same widths in both configurations, so their margins
 hold for the full stage. The sums do not. In the reduced stage the aGSI sum of
 a reserved sample adds three products, and the Pass 1 and Pass 2 trees have 97
 and 33 rows. In the full stage the aGSI sum takes up to twelve earlier samples,
-and the trees have 380 and up to 128 rows. The aGSI sum of clock 9 is therefore
-the path most likely to fail in the full stage, and only the full run can
-show it.
+and the trees have 380 and up to 128 rows. The margins of the sums are
+therefore checked on the full stage in section 8.3.
+
+8.3 Full Stage
+--------------
+
+The full stage fails at 3,793 endpoints. The five worst endpoint groups hold
+3,200 of them and are the sum and carry registers of the Pass 2 carry-save
+trees (clock 11). The worst paths of all five groups start at the ``TAG_MODEL`` bit of history entry 10 of
+``tag_hist_reg`` (``entry_data.tags[442]`` in the netlist). That register bit
+selects the digit rows of all 48 Pass 2 trees, and the netlist drives its
+fanout without a buffer, because each module was mapped on its own and the
+net between them is left as it is. On the worst path the flip-flop output and
+the first gate after it take 2539 ps of the 3900 ps, so the failure is set by
+the unbuffered fanout rather than by the depth of the trees. Such a net is
+buffered when the layout flow repairs the design, so this figure describes the
+mapping used more than the stage.
+
+When the paths from the tag history are excluded, three endpoints of the
+Pass 2 trees still fail, by at most 4.7 ps. Their path starts with a gate of
+442 ps, which is the valid mask of the ``Xr`` history (``xr_hist_reg``) driving
+the trees of one lane, so it is limited by fanout as well. Every other endpoint
+meets timing, the aGSI sum included. Note that in the reduced stage mapping by
+module left the aGSI sum with 1132 ps of slack against 103 ps for the flow
+default, so this margin does not carry over to a flat mapping.

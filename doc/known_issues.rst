@@ -27,16 +27,22 @@ are reported without failing it. The table lists the open items.
      - Needs the outlier gate and the watchdog. With 1% of reserved samples
        replaced by random codes the largest parameter move is 0.30 against a
        limit of 1e-3, and the reject flag stays clear.
-   * - Full-size ``mk_gsi_stage`` synthesis did not finish
-     - ``make synth-stage`` spent over an hour in ABC technology mapping of
-       1.51 million generic gates and was lost. The second attempt is recorded
-       in the Merak-TIADC Iteration Stage document, section on synthesis
-       results. The stage is far above the planned 130,000 cells.
-   * - ``make synth`` (whole design) and ``make pnr`` were not run
-     - The full stage alone does not map in reasonable time, and the reduced
-       stage configuration (4 lanes) synthesizes to 104,632 cells, above the
-       40,000-cell layout guide, so no layout was attempted. The synthesized
-       netlist has not been simulated.
+   * - Full-size ``mk_gsi_stage`` misses 1875 ps
+     - Best figure after two attempts (``make synth-stage``, mapped module by
+       module with the ABC area script): worst slack -2034.5 ps at 3,793
+       endpoints, 2,674,146 cells. Every worst path starts at the
+       ``TAG_MODEL`` bit of the tag history, whose fan-out to all 48 Pass 2
+       trees is left unbuffered before placement. With those paths excluded
+       only 3 endpoints fail, by at most 4.7 ps. Flat mapping with the speed
+       script did not finish within an hour. The cell count is far above the
+       planned 130,000 and is overstated by the module-by-module mapping.
+   * - ``make synth`` (whole design) and the layout of ``make pnr`` were not
+       run
+     - Six full stages do not map in reasonable time on this machine. The
+       reduced stage (4 lanes) synthesizes to 104,632 cells and meets timing
+       (+103.4 ps), but it is above the 40,000-cell layout guide, so the
+       layout steps were not started. The synthesized netlist has not been
+       simulated.
    * - mk_nlms misses 1875 ps
      - Best figure after two attempts: worst slack -682.5 ps, -240.6 ps
        register to register, 228,809 cells (Merak-TIADC Estimator, section

@@ -1,0 +1,103 @@
+# Merak-TIADC
+
+Merak-TIADC is an online mismatch-calibration block for a sixteen-way, 12-bit
+time-interleaved ADC. At 533.33 MHz it takes sixteen samples a clock, injects a
+known tone at reserved instants `n = r*Msigma`, estimates the offset, gain and
+spectral parameter phi of every sub-ADC with an NLMS or LMS estimator through a
+Farrow filter, and corrects every sample with up to six pipelined block-parallel
+Gauss-Seidel iterations that also rebuild the reserved samples from the band
+limit. The RTL is Verilog-2005, the testbench SystemVerilog under Verilator,
+and the flow targets ASAP7 with the OpenROAD flow scripts.
+
+## Block diagram
+
+```
+ s_adc_* ──► mk_ingest ──► mk_ogcorr ──► mk_gsi_stage x6 ──► mk_bweq ──► mk_axis_out ──► m_axis_*
+   16x12b       │  ▲           ▲               ▲                              (64-beat FIFO)
+                │  │ mask,     │ g, o          │ hinv, hinv*phi^l
+   reserved     │  │ phases    │               │
+   samples      ▼  │           └─── mk_pbank ──┘ (banks A/B, commits, mean removal)
+  mk_guard ◄─ mk_calsched ──► cal_inject, cal_dac_word (LEAD clocks ahead)
+      │                             ▲
+      ▼                             │ live state, manual load
+  mk_farrow_est ──► mk_nlms ────────┘
+ s_apb_* ──► mk_regs (configuration, counters, readback, irq)
+```
+
+## Features
+
+- Sixteen 12-bit lanes with over-range bits and block valid, per-lane
+  alignment delays of 0 to 3 clocks.
+- Reserved-instant sequencer for any odd Msigma from 7 to 63, inject strobes
+  and calibration-DAC word with a programmable lead of 0 to 63 clocks, NCO
+  reference with phase and amplitude trims.
+- NLMS or LMS estimation of offset, gain and phi for every sub-ADC, closing
+  its update loop in seven clocks, with parameter clamping and over-range
+  and invalid-block rejection.
+- Double-buffered parameter banks with auto, freeze, manual and off control,
+  mean gain and timing removal at commit, and readback of both banks and the
+  live state.
+- Timing-skew and bandwidth mismatch models, the latter with its fixed
+  equalizer. Zero to six iterations in GSI or aGSI form, with a fixed latency
+  of 107 clocks in every mode.
+- AXI4-Stream output of sixteen 16-bit samples a beat with reconstructed,
+  clipped, overflow and window-invalid flags, and a 64-beat FIFO whose
+  overflow discards the backlog, is counted and is flagged at resumption.
+- APB4 register file with counters and a level interrupt, and a C register
+  header in `include/mk_tiadc_regs.h`.
+
+The outlier gate, out-of-band monitor and divergence watchdog are specified
+but not built. They and every other open item are listed in
+`doc/known_issues.rst`.
+
+## Measured results
+
+The figures below were measured this session on the committed design, each
+by the make target named beside it. Targets are the customer's requirements.
+
+| Item | Requirement | Measured | Make target |
+|---|---|---|---|
+| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | SNDR 59.36 dB against 59.54 dB, worst spur -83.6 dBFS | `make test T=top.target1_accuracy` |
+| Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` |
+| Target 3, robustness | every event flagged, no parameter moves more than 1e-3 | not met: largest move 0.30, events not flagged (outlier gate and watchdog not built) | `make test T=top.target3_robustness` |
+| Target 4, latency | fixed, at most 120 cycles with six iterations | 107 cycles in all 112 mode settings tried | `make test T=top.target4_latency` |
+| Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response of 19 top-level tests | `make test` |
+| Block-parallel form | within 1 dB of the sequential aGSI | 60.9 dB against 61.1 dB in the target 1 case, worst shortfall 0.4 dB over Msigma 7, 9, 11, 63 | `make study` |
+| Code coverage | 90% of RTL lines and branches | 99.4% of line points, 100% of branch points (Verilator places no point on continuous assignments) | `make coverage` |
+| Formal | ordering, ownership, nothing lost, progress | 4 unbounded proofs (FIFO order and stability, reserved spacing, one update in flight, bank hold-off and commit progress) | `make formal` |
+| Mutants | 30 one-line faults, survivors killed, proved equivalent or waived (at most 2) | 27 killed, 2 proved equivalent with eqy, 1 waived | `make mutants` |
+| Reduced stage (4 lanes) at 1875 ps, slow corner | no negative slack | +103.4 ps, 104,632 cells | `make pnr` (synthesis and timing step) |
+| Full stage at 1875 ps, slow corner | no negative slack | not met: -2034.5 ps, 2,674,146 cells mapped module by module, worst paths through one unbuffered tag bit | `make synth-stage` |
+
+The full stage and the estimator units miss 1875 ps, and the whole design has
+not been synthesized or laid out. `doc/known_issues.rst` gives the figures.
+
+## Use
+
+The test command, which continuous integration runs through `.ci/run`, is
+
+```
+make ci
+```
+
+It creates a Python environment in `build/venv`, then runs lint, the
+coefficient check, the model tests, every unit testbench, the top-level tests
+with their comparison against the bit-accurate model, the elaboration checks
+and the formal proofs. `make help` lists every target, and `doc/flow.rst`
+describes them. The specification is `doc/interface.rst` (ports, registers
+and behaviour) with `doc/datapath.rst`, `doc/estimator.rst` and
+`doc/bank.rst`.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | Verilog-2005 RTL, `mk_top.f` (whole design), `mk_gsi_stage.f` (one stage), generated coefficient tables |
+| `dv/tb/`, `dv/unit/` | top-level and unit testbenches |
+| `dv/sva/`, `dv/formal/` | bound assertion checkers, SymbiYosys proofs |
+| `dv/model/` | double-precision and bit-accurate NumPy models |
+| `dv/mutants/` | deliberate test bugs for mutation testing |
+| `doc/` | specification and reports (reStructuredText) |
+| `syn/` | OpenROAD flow configuration and constraints |
+| `scripts/` | coefficient design, test, coverage and mutant runners |
+| `include/` | register header |

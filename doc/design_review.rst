@@ -101,8 +101,8 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - Carry-save trees per pipeline stage, precomputed ``hinv*phi^l`` and
        an aGSI correction that reuses Pass 1 values. Stage budget 16 clocks,
        total 107.
-     - ``target4_latency`` (passes). ``make synth-stage`` did not finish on
-       the full stage (known issue).
+     - ``target4_latency`` (passes). ``make synth-stage`` on the full stage
+       misses 1875 ps (known issue), and the reduced stage meets it.
    * - R10
      - The guard gated updates on the out-of-band monitor, which reads about
        -29 dBFS at start-up from uncorrected offsets alone.
@@ -116,8 +116,9 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - high
      - The stage is parameterized in lanes and taps, and the layout flow runs
        a reduced configuration of the same RTL.
-     - ``make synth-stage`` on the reduced configuration. ``make pnr`` was
-       not run (known issue).
+     - ``make synth-stage`` (2.7 million cells, mapped module by module) and
+       the synthesis step of ``make pnr`` on the reduced configuration. The
+       layout was not run (known issue).
    * - R12
      - Offset and gain as ``(y - alpha)*g`` is three operations in series
        against a two-clock budget.

@@ -61,7 +61,7 @@ by the make target named beside it. Targets are the customer's requirements.
 | Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` |
 | Target 3, robustness | every event flagged, no parameter moves more than 1e-3 | not met: largest move 0.30, events not flagged (outlier gate and watchdog not built) | `make test T=top.target3_robustness` |
 | Target 4, latency | fixed, at most 120 cycles with six iterations | 107 cycles in all 112 mode settings tried | `make test T=top.target4_latency` |
-| Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response of 19 top-level tests | `make test` |
+| Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response of the 18 passing top-level tests | `make test` |
 | Block-parallel form | within 1 dB of the sequential aGSI | 60.9 dB against 61.1 dB in the target 1 case, worst shortfall 0.4 dB over Msigma 7, 9, 11, 63 | `make study` |
 | Code coverage | 90% of RTL lines and branches | 99.4% of line points, 100% of branch points (Verilator places no point on continuous assignments) | `make coverage` |
 | Formal | ordering, ownership, nothing lost, progress | 4 unbounded proofs (FIFO order and stability, reserved spacing, one update in flight, bank hold-off and commit progress) | `make formal` |

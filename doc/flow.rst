@@ -311,5 +311,10 @@ they are upper bounds.
      - not finished
      - stopped for lack of memory at 9 GB after 2 min 39 s
    * - ``make pnr``, synthesis step
-     - 12 min 51 s
+     - 10 min 27 s
      - reduced stage, 104,632 cells
+   * - ``.ci/run`` (``make venv ci``)
+     - 40 min
+     - fresh clone, empty ``HOME``, 8 cores: lint, test (top-level build
+       7 min), elab, formal (3 min), mutants (12 min, the M02 equivalence
+       proof 8 min of it) and coverage (10 min)

@@ -206,7 +206,12 @@ Delay line. Each cycle pushes an entry with the strobe mask and, for up to
 three strobed lanes in ascending order, the lane and its phase
 ``P(c) + l*F(c) + TRIM_PHASE(c)``. The entry of cycle ``c`` reaches mk_ingest
 in cycle ``c + L``, where ``L`` is the lead in force, so it belongs to the
-block whose latest lane is at the port in cycle ``c + L``.
+block whose latest lane is at the port in cycle ``c + L``. The line is a
+64-word RAM of 127-bit entries (section 4.7), written every clock. Lead 0
+takes the entry being formed and lead 1 the entry register. For a longer lead
+the entry is read from the RAM one clock before its use, at an address other
+than the one being written, and its slot lanes and phases are undefined while
+its slots are not valid.
 
 Lead change. The lead in force is sampled from ``LEAD`` only while no change
 is draining. When it changes from ``L_old`` to ``L_new`` in cycle ``c``,
@@ -302,6 +307,53 @@ Each valid block becomes one beat. ``TDATA`` lane ``k`` is bits
 ``16k+15:16k``. ``TUSER`` holds ``TAG_RES`` (reconstructed), ``TAG_CLIP``, the
 overflow flag, ``TAG_WINV`` and ``TAG_EVT`` at the ``TUSER_*`` positions. The
 FIFO behaviour is specified in the Interface Specification, section 5.
+
+The FIFO keeps its oldest beats in two output registers, the offered beat and
+the one behind it, and the rest in a 64-word RAM. A RAM read is issued only
+when at most one register stays full, and its data is loaded into a register
+in the next clock, so a beat that arrives at an empty FIFO goes straight to the
+offered register and the read latency of the RAM never reaches the port.
+
+4.7 RAMs
+--------
+
+Both RAMs of the design sit behind ``mk_ram_1r1w``, which places the word on
+ASAP7 ``fakeregfile_64x64`` macros (64 words of 64 bits, one read and one write
+port) side by side. The columns past the word width are written with zeros and
+not read. The mapping is given in the following table.
+
+.. list-table:: RAM mapping
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits
+     - Macros
+     - Unused columns
+   * - mk_axis_out FIFO
+     - 64 x 296
+     - 5
+     - 24
+   * - mk_calsched lead delay line
+     - 64 x 127
+     - 2
+     - 1
+
+The Liberty view of the macro times ``rdata_out`` from the rising edge of
+``rclk`` only (218 ps clock to output, 50 ps setup and hold on every input), so
+a word is read in one clock, like a register. The output is undefined after a
+clock without ``ren_in`` and after a read of the word written at the same edge.
+Both units use read data only in the clock after the read and never read the
+word being written, so the macros add no clock, and the latencies and port
+behaviour are those of sections 4.2 and 4.6. The write mask ``wmask_in`` is
+tied high and taken as active high (a set bit is written), because neither
+platform view states its polarity.
+
+Simulation, lint and the formal proofs read the model
+``dv/sim_models/fakeregfile_64x64.v``, written from the Liberty timing. After
+an undefined read it returns X in simulation, which Verilator turns into a
+random value, and a free value in the formal proofs, so a unit that used such
+data would fail its testbench and its proof. Synthesis takes the macro from its
+LEF and Liberty views as a black box.
 
 5. Calibration Path
 ===================
@@ -402,11 +454,11 @@ The ports of the signal-path units are listed below.
    * - ``cfg_msigma``, ``cfg_lead``, ``cfg_mode``
      - in
      - 6, 6, 2
-     - from mk_regs
+     - mk_regs register outputs
    * - ``cfg_ref_freq``, ``cfg_ref_amp``, ``cfg_trim_phase``
      - in
      - 32, 12, 32
-     - from mk_regs
+     - mk_regs register outputs
    * - ``cal_inject``, ``cal_dac_word``
      - out
      - 16, 12

@@ -21,7 +21,6 @@ module mk_axis_out (
   localparam integer DATA_W = LANES * OUT_W;
   localparam integer BEAT_W = TUSER_W + DATA_W;
   localparam integer RAM_ADDR_W = 6;
-  localparam integer RAM_DEPTH = 64;
 
   input wire clk;
   input wire rst_n;
@@ -117,11 +116,10 @@ module mk_axis_out (
         second_beat_next  = in_beat;
       end
     end else if (keep_second) begin
+      // A read is issued only when at most one register stays full, so none
+      // is in flight while the second register holds a beat.
       offer_beat_next = second_beat_reg;
-      if (keep_read) begin
-        second_valid_next = 1'b1;
-        second_beat_next  = ram_beat;
-      end else if (in_to_regs) begin
+      if (in_to_regs) begin
         second_valid_next = 1'b1;
         second_beat_next  = in_beat;
       end
@@ -188,9 +186,7 @@ module mk_axis_out (
   end
 
   mk_ram_1r1w #(
-      .WIDTH (BEAT_W),
-      .DEPTH (RAM_DEPTH),
-      .ADDR_W(RAM_ADDR_W)
+      .WIDTH(BEAT_W)
   ) u_ram (
       .clk    (clk),
       .wr_en  (in_to_ram),

@@ -26,12 +26,10 @@ module mk_calsched (
   localparam integer MSIGMA_W = 6;
   localparam integer LEAD_W = 6;
   localparam integer MAX_LEAD = 63;
-  localparam integer LINE_DEPTH = 64;
   localparam integer LINE_ADDR_W = 6;
   localparam integer DIST_W = 6;
   localparam integer POS_W = 8;
   localparam integer SINCE_W = 7;
-  localparam integer SINCE_MAX = 127;
   localparam integer DRAIN_W = 7;
   localparam integer AMP_W = 12;
   localparam integer DAC_SHIFT = 17;
@@ -40,13 +38,6 @@ module mk_calsched (
   localparam integer QUARTER_W = COS_IDX_W - 2;
   localparam integer QUARTER = 1 << QUARTER_W;
   localparam integer COS_AT_ZERO = 131071;
-
-  // Register values after reset
-  localparam integer MSIGMA_RESET = 7;
-  localparam integer LEAD_RESET = 0;
-  localparam [PHASE_W-1:0] REF_FREQ_RESET = 32'h0980_0000;
-  localparam integer REF_AMP_RESET = 1024;
-  localparam [PHASE_W-1:0] TRIM_PHASE_RESET = 32'h0000_0000;
 
   // Delay line entry: mask, slot valid bits, slot lanes and slot phases
   localparam integer E_MASK_LSB = 0;
@@ -96,14 +87,15 @@ module mk_calsched (
   // Entry of cycle 0 under the reset values
   function [ENTRY_W-1:0] start_entry;
     input integer spacing;
+    input strobed;
     integer position;
     integer count;
     begin
       start_entry = {ENTRY_W{1'b0}};
       count = 0;
       for (position = 0; position < LANES; position = position + spacing) begin
-        start_entry[E_MASK_LSB+position] = 1'b1;
-        start_entry[E_VALID_LSB+count] = 1'b1;
+        start_entry[E_MASK_LSB+position] = strobed;
+        start_entry[E_VALID_LSB+count] = strobed;
         start_entry[E_LANE_LSB+count*LANE_IDX_W+:LANE_IDX_W] = position[LANE_IDX_W-1:0];
         start_entry[E_PHASE_LSB+count*PHASE_W+:PHASE_W] =
             TRIM_PHASE_RESET + position * REF_FREQ_RESET;
@@ -128,7 +120,8 @@ module mk_calsched (
   localparam [COS_W-1:0] COS_START = cos_turn(ROUND_START[PHASE_W-1-:COS_IDX_W]);
   localparam [DAC_PROD_W-1:0] DAC_HALF = 1 << (DAC_SHIFT - 1);
   localparam integer DAC_START = (REF_AMP_RESET * COS_AT_ZERO + DAC_HALF) >> DAC_SHIFT;
-  localparam [ENTRY_W-1:0] ENTRY_START = start_entry(MSIGMA_RESET);
+  localparam [0:0] START_STROBED = CTRL_RESET[CTRL_MODE_LSB+:2] != MODE_OFF;
+  localparam [ENTRY_W-1:0] ENTRY_START = start_entry(MSIGMA_RESET, START_STROBED);
 
   // ---------------------------------------------------------------------------
   // NCO and DAC word
@@ -178,7 +171,10 @@ module mk_calsched (
   // ---------------------------------------------------------------------------
   // dist_reg is the offset of the pending instant from the first sample of
   // the next block, since_reg the distance from there back to the last
-  // instant, and msigma_reg the Msigma of the cycle in progress.
+  // instant, and msigma_reg the Msigma of the cycle in progress. Instants
+  // are never more than 63 samples apart, so a block without one starts at
+  // most 47 samples after the last instant and since_reg stays below 64
+  // with no clamp.
   reg [MSIGMA_W-1:0] msigma_reg;
   reg [DIST_W-1:0] dist_reg;
   reg [SINCE_W-1:0] since_reg;
@@ -213,7 +209,7 @@ module mk_calsched (
   wire [LANE_IDX_W-1:0] lane2 = pos2[LANE_IDX_W-1:0];
   wire [LANE_IDX_W-1:0] last_lane = hit2 ? lane2 : hit1 ? lane1 : lane0;
   wire [SINCE_W-1:0] since_gap = LANES[SINCE_W-1:0] - {{(SINCE_W - LANE_IDX_W) {1'b0}}, last_lane};
-  wire [POS_W-1:0] since_grow = since + LANES[POS_W-1:0];
+  wire [SINCE_W-1:0] since_grow = since_reg + LANES[SINCE_W-1:0];
 
   // The next instant lies less than 2^DIST_W samples past the block, so the
   // high position bits drop out of the distance.
@@ -232,10 +228,8 @@ module mk_calsched (
       dist_reg   <= dist_after;
       if (hit0) begin
         since_reg <= since_gap;
-      end else if (since_grow > SINCE_MAX[POS_W-1:0]) begin
-        since_reg <= SINCE_MAX[SINCE_W-1:0];
       end else begin
-        since_reg <= since_grow[SINCE_W-1:0];
+        since_reg <= since_grow;
       end
     end
   end
@@ -355,9 +349,7 @@ module mk_calsched (
   end
 
   mk_ram_1r1w #(
-      .WIDTH (ENTRY_W),
-      .DEPTH (LINE_DEPTH),
-      .ADDR_W(LINE_ADDR_W)
+      .WIDTH(ENTRY_W)
   ) u_line (
       .clk    (clk),
       .wr_en  (1'b1),

@@ -24,6 +24,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS    = -noabc
 export ADDER_MAP_FILE :=
 
+# Register-file macros behind mk_ram_1r1w, a black box to synthesis
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+
 # Corners, slow for setup and fast for hold
 export CORNER        = WC
 export CORNERS       = WC BC

@@ -219,6 +219,19 @@ module mk_axis_out_props (
       7'(u_dut.read_flight_reg);
   wire [5:0] ram_span = u_dut.tail_reg - u_dut.head_reg;
 
+  // RAM word at an address, from the five 64-bit macros of the wrapper
+  function automatic logic [BEAT_W-1:0] ram_word(input logic [5:0] addr);
+    logic [319:0] tiles;
+    tiles = {
+      u_dut.u_ram.g_tile[4].u_macro.mem[addr],
+      u_dut.u_ram.g_tile[3].u_macro.mem[addr],
+      u_dut.u_ram.g_tile[2].u_macro.mem[addr],
+      u_dut.u_ram.g_tile[1].u_macro.mem[addr],
+      u_dut.u_ram.g_tile[0].u_macro.mem[addr]
+    };
+    return tiles[BEAT_W-1:0];
+  endfunction
+
   function automatic logic beat_at(input logic [6:0] pos, input logic [BEAT_W-1:0] beat);
     logic [6:0] ram_pos;
     logic [5:0] addr;
@@ -226,8 +239,8 @@ module mk_axis_out_props (
     addr    = u_dut.head_reg + ram_pos[5:0];
     if (pos == 7'd0) return u_dut.offer_valid_reg && u_dut.offer_beat_reg == beat;
     if (pos == 7'd1 && u_dut.second_valid_reg) return u_dut.second_beat_reg == beat;
-    if (pos < regs_held) return u_dut.u_ram.rd_data_reg == beat;
-    return u_dut.u_ram.mem[addr] == beat;
+    if (pos < regs_held) return u_dut.ram_beat == beat;
+    return ram_word(addr) == beat;
   endfunction
 
   always_comb begin

@@ -342,6 +342,13 @@ module mk_calsched_props (
     return ok;
   endfunction
 
+  // Line entry at an address, from the two 64-bit macros of the wrapper
+  function automatic logic [ENTRY_W-1:0] line_entry(input logic [5:0] addr);
+    logic [127:0] tiles;
+    tiles = {u_dut.u_line.g_tile[1].u_macro.mem[addr], u_dut.u_line.g_tile[0].u_macro.mem[addr]};
+    return tiles[ENTRY_W-1:0];
+  endfunction
+
   logic window_clean;
   logic [5:0] past_lead_reg;
   logic [5:0] run_age_reg;
@@ -360,7 +367,7 @@ module mk_calsched_props (
     logic [ENTRY_W-1:0] entry;
     window_clean = 1'b1;
     for (int back = 2; back < LINE_DEPTH; back++) begin
-      entry = u_dut.u_line.mem[wr_ptr-6'(back)];
+      entry = line_entry(wr_ptr - 6'(back));
       if (back <= int'(fill) && back <= int'(run_age_reg)) begin
         if (entry[E_VALID_LSB+:MAX_RESERVED] != slot_pattern(entry[E_MASK_LSB+:LANES])) begin
           window_clean = 1'b0;
@@ -383,6 +390,7 @@ module mk_calsched_props (
       assert (u_dut.msigma_reg == msigma_force_reg && msigma_force_reg[0] &&
                          msigma_force_reg >= 6'd7);
       h_since : assert (u_dut.since_reg != 7'd0);
+      h_since_bound : assert (u_dut.since_reg <= 7'd63);
       h_dist : assert (u_dut.dist_reg < u_dut.msigma_reg);
       h_spread : assert (8'(u_dut.since_reg) + 8'(u_dut.dist_reg) >= 8'(u_dut.msigma_reg));
       h_gap : assert (gap_next >= 8'(u_dut.since_reg));
@@ -398,18 +406,16 @@ module mk_calsched_props (
                               8'(track_remain_reg) + 8'(track_age_reg) == 8'(track_lead_reg) &&
                               track_lead_reg == lead_now &&
                               !(drain_reg && remain_reg <= track_remain_reg)));
-      h_track_entry :
-      assert (track_reg != TRACK_PENDING || entry_match(u_dut.u_line.mem[track_addr]));
+      h_track_entry : assert (track_reg != TRACK_PENDING || entry_match(line_entry(track_addr)));
       h_track_done :
       assert (track_reg != TRACK_DONE || track_age_reg >= 7'(fill) ||
                              track_age_reg >= 7'(u_dut.lead_reg));
       h_track_dead : assert (track_reg != TRACK_DEAD || track_age_reg >= 7'(fill));
     end
     if (past_run_reg) begin
-      h_entry1 : assert (u_dut.entry_reg == u_dut.u_line.mem[wr_ptr-6'd1]);
+      h_entry1 : assert (u_dut.entry_reg == line_entry(wr_ptr - 6'd1));
       h_read :
-      assert (past_lead_reg < 6'd2 ||
-                       u_dut.u_line.rd_data_reg == u_dut.u_line.mem[wr_ptr-past_lead_reg]);
+      assert (past_lead_reg < 6'd2 || u_dut.ram_entry == line_entry(wr_ptr - past_lead_reg));
     end
   end
 

@@ -18,7 +18,9 @@ module mk_axis_out_sva (
     input logic         issue_read,
     input logic         write_in,
     input logic         pop,
-    input logic         discard
+    input logic         discard,
+    input logic [  5:0] head_reg,
+    input logic [  5:0] tail_reg
 );
 
   localparam logic [6:0] FIFO_DEPTH = 7'd64;
@@ -73,9 +75,13 @@ module mk_axis_out_sva (
   else $error("beat written into a full FIFO");
 
   a_read_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_flight_reg |-> !(offer_valid_reg && second_valid_reg))
-  else $error("RAM read lands with both output registers full");
+  assert property (@(posedge clk) disable iff (!rst_n) read_flight_reg |-> !second_valid_reg)
+  else $error("RAM read lands while the second register is full");
+
+  // The macro returns nothing defined for a read of the word being written.
+  a_no_read_of_write :
+  assert property (@(posedge clk) disable iff (!rst_n) in_to_ram && issue_read |-> head_reg != tail_reg)
+  else $error("RAM read of the word being written");
 
 endmodule
 

@@ -10,7 +10,12 @@ module mk_calsched_sva (
     input logic [15:0] sched_res_mask,
     input logic [ 2:0] sched_slot_valid,
     input logic [11:0] sched_slot_lane,
-    input logic        lead_draining
+    input logic        lead_draining,
+    input logic        rd_en,
+    input logic [ 5:0] rd_addr,
+    input logic [ 5:0] wr_ptr_reg,
+    input logic [ 5:0] lead_now,
+    input logic        entry_valid
 );
 
   localparam int MIN_SPACING = 7;
@@ -115,6 +120,21 @@ module mk_calsched_sva (
   a_slots_on_mask :
   assert property (@(posedge clk) disable iff (!rst_n) slots_on_mask)
   else $error("slot lanes not the reserved lanes in ascending order");
+
+  // ---------------------------------------------------------------------------
+  // Delay line RAM
+  // ---------------------------------------------------------------------------
+  // The macro returns nothing defined for a read of the word being written,
+  // and holds no read data past the next clock.
+  a_line_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_addr != wr_ptr_reg)
+  else $error("delay line read of the word being written");
+
+  a_line_read_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_now > 6'd1 && entry_valid |-> $past(
+      rd_en
+  ))
+  else $error("delay line entry used without a read in the clock before");
 
 endmodule
 

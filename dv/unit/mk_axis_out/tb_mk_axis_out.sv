@@ -230,6 +230,19 @@ module tb_mk_axis_out;
     drive_cycle(1'b1, 1'b1);
     check_fixed_latency("discard");
 
+    // Backlog drained with no arrivals, so every pop with two or more beats
+    // held is refilled from the RAM
+    valid_pct = 100;
+    hold_low(40);
+    valid_pct = 0;
+    run_random(20, 50);
+    run_random(40, 100);
+    if (held.size() != 0) fail($sformatf("backlog not drained, level %0d", held.size()));
+    valid_pct = 100;
+    run_random(5, 100);
+    drive_cycle(1'b1, 1'b1);
+    check_fixed_latency("drain");
+
     // Random mix with holds and discards
     repeat (300) begin
       int pick;

@@ -91,6 +91,7 @@ module tb_mk_calsched;
   longint        off_instants;
   longint        drain_instants;
   longint        reset_cycles;
+  longint        longest_wait;
   int            changes_seen   [int];
 
   function automatic int cos_quarter_ref(int r);
@@ -185,6 +186,8 @@ module tb_mk_calsched;
         last_instant = next_instant;
         next_instant += m;
       end
+      if (last_instant >= 0 && base + 16 - last_instant > longest_wait)
+        longest_wait = base + 16 - last_instant;
 
       // Lead change. The drain ends by taking the lead written when it began,
       // and LEAD is sampled again in that cycle.
@@ -334,6 +337,8 @@ module tb_mk_calsched;
       if (reads_by_lead[k] == 0) fail($sformatf("no entry read at lead class %0d", k));
     end
     if (reset_cycles < 6) fail("reset checks not run");
+    if (longest_wait != 63)
+      fail($sformatf("longest distance back to an instant %0d, expected 63", longest_wait));
   endtask
 
   int sweep_leads[2] = '{0, 5};
@@ -400,6 +405,11 @@ module tb_mk_calsched;
     step(1);
     cfg_lead = 6'd1;
     step(20);
+
+    // Msigma 63 held until an instant falls on lane 1, so the next one is on
+    // lane 0 four blocks later, at the longest distance the sequence allows
+    cfg_msigma = 6'd63;
+    step(70);
 
     // Calibration off
     cfg_mode = 2'd3;

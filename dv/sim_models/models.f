@@ -1,0 +1,1 @@
+dv/sim_models/fakeregfile_64x64.v

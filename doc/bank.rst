@@ -42,6 +42,9 @@ A commit is requested in cycle ``t`` by any of the following sources.
    * - Model change
      - ``cfg_model(t)`` differs from the model of the last commit that
        started, and no commit starts in cycle ``t``
+   * - Rollback
+     - ``gd_rollback(t)``, the rollback load of the Estimator specification,
+       section 7.7
 
 ``I(t)`` is ``COMMIT_INTERVAL`` in cycle ``t``, or 128 when the register holds
 less than 128. The 20-bit timer is 0 after reset. At the end of cycle ``t`` it
@@ -60,10 +63,12 @@ request another one.
 Requests merge into one pending flag ``pending``, which is 0 after reset::
 
    start(t)     = pending(t) and not busy(t) and holdoff(t) = 0
+                  and not gd_rollback(t)
    pending(t+1) = request(t) or (pending(t) and not start(t))
 
 A request in the cycle in which a commit starts therefore leaves a new pending
-commit. ``busy`` is high from the cycle after the start cycle ``S`` to the
+commit. No commit starts in a rollback cycle, so a pending commit and the
+commit that the rollback requests snapshot the rolled-back state. ``busy`` is high from the cycle after the start cycle ``S`` to the
 flip cycle ``F - 1``. ``holdoff`` is 0 after reset, is loaded with 128 at the
 end of cycle ``F - 1`` and counts down by one each clock until it reaches 0, so
 the next commit starts in cycle ``F + 128`` at the earliest. A command write
@@ -94,7 +99,20 @@ In manual and off mode ``est_load`` is high in cycle ``S`` with the clamped
 staging values on ``est_load_alpha``, ``est_load_beta`` and ``est_load_phi``,
 so the estimator continues from the committed values.
 
-3.2 Mean removal
+3.2 Rollback load
+-----------------
+
+In a cycle with ``gd_rollback`` high, ``est_load`` is high with
+``gd_rollback_alpha``, ``gd_rollback_beta`` and ``gd_rollback_phi`` (the
+last good copy of the watchdog, a raw snapshot taken before mean removal) on
+``est_load_alpha``, ``est_load_beta`` and ``est_load_phi``. The mode plays no
+part, and no commit starts in that cycle, so the two sources of ``est_load``
+never meet. mk_pbank supplies the raw snapshots of both banks
+(``bank_a_alpha`` .. ``bank_b_phi``) and ``bank_active`` to the watchdog,
+which copies the active bank's snapshot (Estimator specification, section
+7.6).
+
+3.3 Mean removal
 ----------------
 
 With ``a_k``, ``b_k``, ``p_k`` the raw snapshot (integers, LSB 2^-22)::
@@ -105,12 +123,12 @@ With ``a_k``, ``b_k``, ``p_k`` the raw snapshot (integers, LSB 2^-22)::
 The sums are exact and ``>>>`` is an arithmetic shift (floor). The raw
 snapshot is kept unchanged for readback and for rollback.
 
-3.3 Derived terms
+3.4 Derived terms
 -----------------
 
 The derived terms of sub-ADC ``k`` are computed with the integer operators of
 the Datapath and Unit Contract, section 1, and the division operator
-``div(n, d) = floor(n * 2^19 / d)`` described in section 3.4::
+``div(n, d) = floor(n * 2^19 / d)`` described in section 3.5::
 
    g_k    = (div(2^22 + bm, 2^22 + b_k) + 1) >> 1              Q2.18
    o_k    = rnd(-a_k * g_k, 11) + 2^12                          LSB 2^-29
@@ -150,14 +168,14 @@ the following bounds hold, so no other saturation exists.
    * - ``h``
      - 0.93 to 1.02 (timing), 0.97 to 1.02 (bandwidth)
 
-3.4 Divider
+3.5 Divider
 -----------
 
 ``div(n, d)`` is the exact floor quotient for ``2^21 <= d < 2^23`` and
 ``0 <= n < 2*d``, a 20-bit result. The divider is a restoring divider with one
 quotient bit per pipeline stage (20 stages of one 24-bit compare and
 subtract), so it needs no divide operator and no seed table. Rounding half up
-to 18 fraction bits is the increment and shift of section 3.3. Both uses stay
+to 18 fraction bits is the increment and shift of section 3.4. Both uses stay
 inside the input range above.
 
 4. Commit Timing
@@ -256,7 +274,7 @@ The boundary of mk_pbank is that of the Datapath and Unit Contract, section
      - bank B
    * - ``est_load``, ``est_load_alpha``, ``est_load_beta``, ``est_load_phi``
      - 1, 16x24 each
-     - manual load, section 3.1
+     - manual load, section 3.1, or rollback load, section 3.2
    * - ``commit_pending``, ``inc_commit``
      - 1, 1
      - section 2.2 and section 4

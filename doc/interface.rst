@@ -305,16 +305,18 @@ The per-beat flags are listed below.
      - a filter window of this beat reached an invalid block
    * - 34
      - reject
-     - a reserved sample of this block was rejected by the guard
+     - a reserved sample of this block was rejected by the guard (invalid
+       block, over-range or outlier)
    * - 35
      - out of band
-     - out-of-band monitor above ``OOB_THRESH``
+     - out-of-band power above ``OOB_THRESH`` when the block left the
+       equalizer
    * - 36
      - rollback
-     - watchdog rollback in progress
+     - a watchdog rollback load was in progress when the block left stage 1
    * - 37
      - acquisition
-     - guard in acquisition state
+     - the guard was in acquisition when the block left stage 1
    * - 39:38
      - reserved
      - read as zero
@@ -418,9 +420,10 @@ values in hexadecimal.
    * - 0x034
      - ``STATUS``
      - RO
-     - 00000000
+     - 00000008
      - 0 active bank, 1 commit pending, 2 estimator busy, 3 acquisition,
-       4 lead draining, 5 model of the active bank
+       4 lead draining, 5 model of the active bank, 6 last good copy valid,
+       9:7 step backoff, 10 out of band
    * - 0x038
      - ``FIFO_LEVEL``
      - RO
@@ -436,7 +439,7 @@ values in hexadecimal.
      - W1C
      - 00000000
      - 0 overflow, 1 reject, 2 clamp, 3 commit done, 4 out of band,
-       5 rollback, 6 busy skip
+       5 rollback, 6 busy skip, 7 acquisition
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
@@ -456,42 +459,59 @@ values in hexadecimal.
      - ``OUTLIER_MULT``
      - RW
      - 00000000
-     - outlier threshold multiplier
+     - 7:0 outlier threshold over the mean ``|e|``, unsigned Q4.4, 0 off
    * - 0x054
      - ``OUTLIER_FLOOR``
      - RW
      - 00000000
-     - outlier absolute floor
+     - 23:0 smallest ``|e|`` rejected as outlier, LSB 2^-22
    * - 0x058
      - ``OUTLIER_CEIL``
      - RW
      - 00000000
-     - acquisition ceiling
+     - 23:0 ``|e|`` above which a sample is always an outlier, LSB 2^-22,
+       0 off
    * - 0x05C
      - ``ACQ_EXIT``
      - RW
      - 00000000
-     - residual that ends acquisition
+     - 23:0 residual level that ends acquisition, LSB 2^-22
    * - 0x060
      - ``OOB_THRESH``
      - RW
      - 00000000
-     - out-of-band power threshold
+     - out-of-band power threshold, LSB 2^-28 of full-scale power, 0 off
    * - 0x064
      - ``WDOG_MULT``
      - RW
      - 00000000
-     - watchdog divergence multiple
+     - 7:0 divergence multiple of the floor, unsigned Q4.4, 0 off
    * - 0x068
      - ``WDOG_WINDOW``
      - RW
      - 00000000
-     - watchdog window
+     - 23:0 watchdog window in clocks, 0 off
    * - 0x06C
      - ``REJECT_RESTART``
      - RW
      - 00000000
-     - consecutive residual rejections that restart acquisition
+     - 7:0 consecutive outliers on one sub-ADC that restart acquisition,
+       0 off
+   * - 0x074
+     - ``RESIDUAL``
+     - RO
+     - 00800000
+     - 23:0 residual level ``R``, LSB 2^-22
+   * - 0x078
+     - ``RESIDUAL_FLOOR``
+     - RO
+     - 00000000
+     - 23:0 watchdog floor, LSB 2^-22
+   * - 0x07C
+     - ``OOB_POWER``
+     - RO
+     - 00000000
+     - out-of-band power ``P``, LSB 2^-28 of full-scale power
    * - 0x080
      - ``CNT_REJ_OVR``
      - RO
@@ -568,9 +588,10 @@ values in hexadecimal.
      - 00000000
      - active bank: +0 o, +4 hinv, +8 hp1, +C hp2 (16:0) and hp3 (30:17)
 
-Signed fields read sign-extended to 32 bits. The guard thresholds are stored
-and read back. Their function is not built yet and is listed in Merak-TIADC
-Known Issues (``doc/known_issues.rst``).
+Signed fields read sign-extended to 32 bits. The guard registers store and
+read back all 32 bits, and only the bits listed are used. Their function is
+given in the Estimator specification, section 7, which also lists the values
+recommended for the robustness case of the requirements.
 
 6.3 Simultaneous requests
 -------------------------
@@ -602,8 +623,12 @@ outcome is fixed as follows.
      - the timer runs in auto mode only, so the commit source is the one of
        the mode in force when the commit starts
    * - rollback racing a commit
-     - the rollback is applied first, and the pending commit starts after it
-       from the rolled-back state
+     - no commit starts in the rollback load cycle, the rollback requests a
+       commit, and a pending commit starts after the load from the
+       rolled-back state. A commit already started completes first
+   * - rollback racing a manual load
+     - a commit cannot start in the rollback load cycle, so the manual load
+       of a commit follows the rollback
    * - ``CTRL.MODEL`` written while a commit is pending
      - the commit uses the model in force when it starts, and a model that
        differs from that of the last commit started requests another commit
@@ -630,4 +655,7 @@ their windows hold only blocks ingested after reset.
 ``irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both
 set. Each ``IRQ_STATUS`` bit sets on its event and clears when written 1. The
 overflow bit sets on every drop or discard, and the reject bit on every
-rejection, including reserved samples of invalid blocks.
+rejection, including reserved samples of invalid blocks and outliers. The out
+of band bit sets when the out-of-band flag rises, the rollback bit on every
+divergence, and the acquisition bit on every entry into acquisition other
+than reset.

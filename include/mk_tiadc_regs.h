@@ -38,6 +38,9 @@
 #define MK_TIADC_WDOG_MULT                 0x064u
 #define MK_TIADC_WDOG_WINDOW               0x068u
 #define MK_TIADC_REJECT_RESTART            0x06Cu
+#define MK_TIADC_RESIDUAL                  0x074u
+#define MK_TIADC_RESIDUAL_FLOOR            0x078u
+#define MK_TIADC_OOB_POWER                 0x07Cu
 #define MK_TIADC_CNT_REJ_OVR               0x080u
 #define MK_TIADC_CNT_REJ_INVALID           0x084u
 #define MK_TIADC_CNT_REJ_OUTLIER           0x088u
@@ -85,6 +88,8 @@
 #define MK_TIADC_LATENCY_VALUE             0x0000006Bu
 #define MK_TIADC_IRQ_ENABLE_RESET          0x00000000u
 #define MK_TIADC_GUARD_CTRL_RESET          0x00000002u
+#define MK_TIADC_STATUS_RESET              0x00000008u
+#define MK_TIADC_RESIDUAL_RESET            0x00800000u
 
 /* -----------------------------------------------------------------------------
  * CTRL
@@ -127,6 +132,14 @@
 #define MK_TIADC_COMMIT_INTERVAL_MASK      0x000FFFFFu
 #define MK_TIADC_COMMIT_INTERVAL_MIN       128u
 #define MK_TIADC_GUARD_CTRL_OVR_HOLD_MASK  0x0000000Fu
+#define MK_TIADC_OUTLIER_MULT_MASK         0x000000FFu  /* unsigned Q4.4 */
+#define MK_TIADC_OUTLIER_FLOOR_MASK        0x00FFFFFFu  /* LSB 2^-22 */
+#define MK_TIADC_OUTLIER_CEIL_MASK         0x00FFFFFFu  /* LSB 2^-22 */
+#define MK_TIADC_ACQ_EXIT_MASK             0x00FFFFFFu  /* LSB 2^-22 */
+#define MK_TIADC_WDOG_MULT_MASK            0x000000FFu  /* unsigned Q4.4 */
+#define MK_TIADC_WDOG_WINDOW_MASK          0x00FFFFFFu  /* clocks */
+#define MK_TIADC_REJECT_RESTART_MASK       0x000000FFu
+#define MK_TIADC_RESIDUAL_MASK             0x00FFFFFFu  /* LSB 2^-22 */
 #define MK_TIADC_FIFO_LEVEL_MASK           0x0000007Fu
 #define MK_TIADC_OVR_STATUS_MASK           0x0000FFFFu
 
@@ -143,6 +156,10 @@
 #define MK_TIADC_STATUS_ACQUISITION        0x00000008u
 #define MK_TIADC_STATUS_LEAD_DRAINING      0x00000010u
 #define MK_TIADC_STATUS_BANK_MODEL         0x00000020u
+#define MK_TIADC_STATUS_LAST_GOOD          0x00000040u
+#define MK_TIADC_STATUS_BACKOFF_SHIFT      7u
+#define MK_TIADC_STATUS_BACKOFF_MASK       0x00000380u
+#define MK_TIADC_STATUS_OOB                0x00000400u
 
 /* IRQ_STATUS (W1C) and IRQ_ENABLE */
 #define MK_TIADC_IRQ_OVERFLOW              0x00000001u
@@ -152,7 +169,8 @@
 #define MK_TIADC_IRQ_OOB                   0x00000010u
 #define MK_TIADC_IRQ_ROLLBACK              0x00000020u
 #define MK_TIADC_IRQ_BUSY_SKIP             0x00000040u
-#define MK_TIADC_IRQ_ALL                   0x0000007Fu
+#define MK_TIADC_IRQ_ACQUIRE               0x00000080u
+#define MK_TIADC_IRQ_ALL                   0x000000FFu
 
 /* -----------------------------------------------------------------------------
  * Parameter formats

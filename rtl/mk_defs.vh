@@ -143,6 +143,9 @@ localparam [11:0] REG_OOB_THRESH      = 12'h060;
 localparam [11:0] REG_WDOG_MULT       = 12'h064;
 localparam [11:0] REG_WDOG_WINDOW     = 12'h068;
 localparam [11:0] REG_REJECT_RESTART  = 12'h06C;
+localparam [11:0] REG_RESIDUAL        = 12'h074;
+localparam [11:0] REG_RESIDUAL_FLOOR  = 12'h078;
+localparam [11:0] REG_OOB_POWER       = 12'h07C;
 localparam [11:0] REG_CNT_REJ_OVR     = 12'h080;
 localparam [11:0] REG_CNT_REJ_INVALID = 12'h084;
 localparam [11:0] REG_CNT_REJ_OUTLIER = 12'h088;
@@ -173,6 +176,14 @@ localparam [1:0] MODE_FREEZE      = 2'd1;
 localparam [1:0] MODE_MANUAL      = 2'd2;
 localparam [1:0] MODE_OFF         = 2'd3;
 
+// Register values after reset, also the settings of inject cycle 0
+localparam [31:0] CTRL_RESET       = 32'h0000_0168;
+localparam [31:0] MSIGMA_RESET     = 32'h0000_0007;
+localparam [31:0] LEAD_RESET       = 32'h0000_0000;
+localparam [31:0] REF_FREQ_RESET   = 32'h0980_0000;
+localparam [31:0] REF_AMP_RESET    = 32'h0000_0400;
+localparam [31:0] TRIM_PHASE_RESET = 32'h0000_0000;
+
 // CMD bits, write 1 to act
 localparam integer CMD_COMMIT     = 0;
 localparam integer CMD_DISCARD    = 1;
@@ -187,5 +198,6 @@ localparam integer IRQ_COMMIT     = 3;
 localparam integer IRQ_OOB        = 4;
 localparam integer IRQ_ROLLBACK   = 5;
 localparam integer IRQ_BUSY_SKIP  = 6;
-localparam integer IRQ_W          = 7;
+localparam integer IRQ_ACQUIRE    = 7;
+localparam integer IRQ_W          = 8;
 // verilator lint_on UNUSEDPARAM

@@ -18,6 +18,10 @@ module mk_nlms (
     est_load_alpha,
     est_load_beta,
     est_load_phi,
+    gd_outlier,
+    nl_test,
+    nl_test_lane,
+    nl_test_error,
     est_alpha,
     est_beta,
     est_phi,
@@ -47,10 +51,13 @@ module mk_nlms (
   localparam integer CUBE_W = PHI2_W + PHI_OP_W;
   localparam integer AGE_W = 5;
   localparam integer SWEEP_W = 5;
+  localparam integer EPOCH_W = 3;
+  localparam integer ERR_W = 24;
 
   // Slot stages are named by the cycle after T0 in which they are visible.
   localparam integer ENTRY = 5;
   localparam integer READ = 9;
+  localparam integer TEST = 14;
   localparam integer WRITE = 15;
 
   localparam [AGE_W-1:0] AGE_IDLE = 5'd31;
@@ -78,6 +85,10 @@ module mk_nlms (
   input wire [LANES*PAR_W-1:0] est_load_alpha;
   input wire [LANES*PAR_W-1:0] est_load_beta;
   input wire [LANES*PAR_W-1:0] est_load_phi;
+  input wire [MAX_RESERVED-1:0] gd_outlier;
+  output wire [MAX_RESERVED-1:0] nl_test;
+  output wire [MAX_RESERVED*LANE_IDX_W-1:0] nl_test_lane;
+  output wire [MAX_RESERVED*ERR_W-1:0] nl_test_error;
   output wire [LANES*PAR_W-1:0] est_alpha;
   output wire [LANES*PAR_W-1:0] est_beta;
   output wire [LANES*PAR_W-1:0] est_phi;
@@ -165,6 +176,17 @@ module mk_nlms (
   end
 
   wire recent_load = (load_age_reg <= CANCEL_AGE);
+
+  // Load epoch, which cancels every update in the loop at a load
+  reg [EPOCH_W-1:0] epoch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg <= {EPOCH_W{1'b0}};
+    end else if (est_load) begin
+      epoch_reg <= epoch_reg + 1'b1;
+    end
+  end
   wire sweep_square = (sweep_count_reg != {SWEEP_W{1'b0}}) &&
       (sweep_count_reg <= SWEEP_LAST_SQUARE);
   wire [LANE_IDX_W-1:0] sweep_lane = sweep_count_reg[LANE_IDX_W-1:0] - 1'b1;
@@ -213,6 +235,7 @@ module mk_nlms (
   // ---------------------------------------------------------------------------
   wire [MAX_RESERVED-1:0] slot_start;
   wire [MAX_RESERVED-1:0] slot_skip;
+  wire [MAX_RESERVED-1:0] slot_test;
   wire [MAX_RESERVED-1:0] slot_write;
   wire [MAX_RESERVED-1:0] slot_clamped;
   wire [MAX_RESERVED-1:0] slot_retire;
@@ -238,6 +261,7 @@ module mk_nlms (
       reg use_reg[ENTRY+1:READ];
       reg live_reg[ENTRY+1:WRITE];
       reg started_reg[READ+1:WRITE];
+      reg [EPOCH_W-1:0] epoch_tag_reg[READ+1:WRITE];
       reg signed [BETA_OP_W-1:0] norm_beta_reg;
       reg signed [PHI_OP_W-1:0] norm_phi_reg;
       reg signed [PHI2_W-1:0] norm_phi2_reg;
@@ -255,7 +279,9 @@ module mk_nlms (
       wire signed [PAR_W-1:0] loop_beta_new;
       wire signed [PAR_W-1:0] loop_phi_new;
       wire loop_clamped;
+      wire [ERR_W-1:0] loop_error;
       integer field_stage;
+      integer tag_stage;
       integer stage;
 
       // Normalization read in T0+4
@@ -280,7 +306,8 @@ module mk_nlms (
         end
       end
 
-      // A load anywhere from T0-13 to the write-back cancels the slot.
+      // A load from T0-13 to T0+8 clears the live bit, and a later one before
+      // the write-back moves the epoch away from the slot's tag.
       always @(posedge clk) begin
         if (!rst_n) begin
           for (stage = ENTRY + 1; stage <= READ; stage = stage + 1) begin
@@ -298,8 +325,11 @@ module mk_nlms (
           for (stage = ENTRY + 2; stage <= READ; stage = stage + 1) begin
             use_reg[stage] <= use_reg[stage-1];
           end
-          for (stage = ENTRY + 2; stage <= WRITE; stage = stage + 1) begin
+          for (stage = ENTRY + 2; stage <= READ; stage = stage + 1) begin
             live_reg[stage] <= live_reg[stage-1] & ~est_load;
+          end
+          for (stage = READ + 1; stage <= WRITE; stage = stage + 1) begin
+            live_reg[stage] <= live_reg[stage-1];
           end
           started_reg[READ+1] <= slot_start[slot];
           for (stage = READ + 2; stage <= WRITE; stage = stage + 1) begin
@@ -312,6 +342,13 @@ module mk_nlms (
       assign read_lane[slot*LANE_IDX_W+:LANE_IDX_W] = lane_reg[READ];
       assign slot_start[slot] = use_reg[READ] & ~busy_reg[lane_reg[READ]];
       assign slot_skip[slot] = use_reg[READ] & busy_reg[lane_reg[READ]];
+
+      always @(posedge clk) begin
+        epoch_tag_reg[READ+1] <= epoch_reg;
+        for (tag_stage = READ + 2; tag_stage <= WRITE; tag_stage = tag_stage + 1) begin
+          epoch_tag_reg[tag_stage] <= epoch_tag_reg[tag_stage-1];
+        end
+      end
 
       always @(posedge clk) begin
         loop_alpha_reg <= alpha_reg[lane_reg[READ]];
@@ -351,12 +388,20 @@ module mk_nlms (
           .m_alpha     (loop_alpha_new),
           .m_beta      (loop_beta_new),
           .m_phi       (loop_phi_new),
-          .m_clamped   (loop_clamped)
+          .m_clamped   (loop_clamped),
+          .m_error     (loop_error)
       );
+
+      // Residual test in T0+14
+      assign slot_test[slot] = started_reg[TEST] & live_reg[TEST] &
+          (epoch_tag_reg[TEST] == epoch_reg) & ~est_load;
+      assign nl_test_lane[slot*LANE_IDX_W+:LANE_IDX_W] = lane_reg[TEST];
+      assign nl_test_error[slot*ERR_W+:ERR_W] = loop_error;
 
       // Write-back in T0+15
       assign slot_retire[slot] = started_reg[WRITE];
-      assign slot_write[slot] = started_reg[WRITE] & live_reg[WRITE] & ~est_load;
+      assign slot_write[slot] = started_reg[WRITE] & live_reg[WRITE] &
+          (epoch_tag_reg[WRITE] == epoch_reg) & ~est_load & ~gd_outlier[slot];
       assign slot_clamped[slot] = loop_clamped;
       assign write_lane[slot*LANE_IDX_W+:LANE_IDX_W] = lane_reg[WRITE];
       assign new_alpha[slot*PAR_W+:PAR_W] = loop_alpha_new;
@@ -481,6 +526,7 @@ module mk_nlms (
     end
   endgenerate
 
+  assign nl_test = slot_test;
   assign inc_busy_skip = busy_skip_reg;
   assign inc_update = update_reg;
   assign inc_clamp = clamp_reg;

@@ -17,7 +17,8 @@ module mk_nlms_loop (
     m_alpha,
     m_beta,
     m_phi,
-    m_clamped
+    m_clamped,
+    m_error
 );
 
   `include "mk_defs.vh"
@@ -64,6 +65,7 @@ module mk_nlms_loop (
   output signed [PAR_W-1:0] m_beta;
   output signed [PAR_W-1:0] m_phi;
   output wire m_clamped;
+  output wire [ERR_SAT_W-1:0] m_error;
 
   // ---------------------------------------------------------------------------
   // Rounding and clamping
@@ -234,6 +236,7 @@ module mk_nlms_loop (
       {delta_phi_5_reg[DELTA_W-1], delta_phi_5_reg}
   );
 
+  assign m_error = error_4_reg;
   assign m_alpha = clamp(alpha_sum, ALPHA_MAX);
   assign m_beta = clamp(beta_sum, BETA_MAX);
   assign m_phi = clamp(phi_sum, PHI_MAX);

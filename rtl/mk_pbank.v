@@ -16,6 +16,10 @@ module mk_pbank (
     est_alpha,
     est_beta,
     est_phi,
+    gd_rollback,
+    gd_rollback_alpha,
+    gd_rollback_beta,
+    gd_rollback_phi,
     est_load,
     est_load_alpha,
     est_load_beta,
@@ -103,6 +107,10 @@ module mk_pbank (
   input wire [LANES*PAR_W-1:0] est_alpha;
   input wire [LANES*PAR_W-1:0] est_beta;
   input wire [LANES*PAR_W-1:0] est_phi;
+  input wire gd_rollback;
+  input wire [LANES*PAR_W-1:0] gd_rollback_alpha;
+  input wire [LANES*PAR_W-1:0] gd_rollback_beta;
+  input wire [LANES*PAR_W-1:0] gd_rollback_phi;
   output wire est_load;
   output wire [LANES*PAR_W-1:0] est_load_alpha;
   output wire [LANES*PAR_W-1:0] est_load_beta;
@@ -172,10 +180,13 @@ module mk_pbank (
   wire                  start;
   wire                  manual_source;
 
-  assign interval      = (cfg_commit_interval < MIN_INTERVAL) ? MIN_INTERVAL : cfg_commit_interval;
-  assign timer_hit     = (cfg_mode == MODE_AUTO) && ({1'b0, timer_reg} + 1'b1 >= {1'b0, interval});
-  assign start         = pending_reg && !busy_reg && (holdoff_reg == {HOLDOFF_W{1'b0}});
-  assign request       = timer_hit || cmd_commit || ((cfg_model != started_model_reg) && !start);
+  assign interval = (cfg_commit_interval < MIN_INTERVAL) ? MIN_INTERVAL : cfg_commit_interval;
+  assign timer_hit = (cfg_mode == MODE_AUTO) && ({1'b0, timer_reg} + 1'b1 >= {1'b0, interval});
+  // No commit starts with a rollback load, so a pending one snapshots the
+  // rolled-back state.
+  assign start = pending_reg && !busy_reg && (holdoff_reg == {HOLDOFF_W{1'b0}}) && !gd_rollback;
+  assign request       = timer_hit || cmd_commit || gd_rollback ||
+                         ((cfg_model != started_model_reg) && !start);
   assign manual_source = (cfg_mode == MODE_MANUAL) || (cfg_mode == MODE_OFF);
 
   always @(posedge clk) begin
@@ -265,10 +276,10 @@ module mk_pbank (
     end
   endgenerate
 
-  assign est_load       = start && manual_source;
-  assign est_load_alpha = snap_alpha;
-  assign est_load_beta  = snap_beta;
-  assign est_load_phi   = snap_phi;
+  assign est_load       = (start && manual_source) || gd_rollback;
+  assign est_load_alpha = gd_rollback ? gd_rollback_alpha : snap_alpha;
+  assign est_load_beta  = gd_rollback ? gd_rollback_beta : snap_beta;
+  assign est_load_phi   = gd_rollback ? gd_rollback_phi : snap_phi;
 
   // ---------------------------------------------------------------------------
   // Bank storage

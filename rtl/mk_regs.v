@@ -52,6 +52,12 @@ module mk_regs (
     commit_pending,
     est_busy,
     guard_acquire,
+    guard_last_good,
+    guard_mu_shift,
+    guard_oob,
+    guard_residual,
+    guard_floor,
+    guard_oob_power,
     lead_draining,
     fifo_level,
     ovr_sticky,
@@ -63,6 +69,7 @@ module mk_regs (
     inc_update,
     inc_freeze,
     inc_oob,
+    inc_acquire,
     inc_commit,
     overflow_inc,
     est_alpha,
@@ -108,7 +115,9 @@ module mk_regs (
   localparam integer CNT_W = 32;
   localparam integer CNT_NUM = 10;
   localparam integer INC_W = FIFO_LEVEL_W;
-  localparam integer STATUS_W = 6;
+  localparam integer STATUS_W = 11;
+  localparam integer SHIFT_W = 3;
+  localparam integer LEVEL_W = 24;
 
   // Counter slots, in register order
   localparam integer CNT_REJ_OVR = 0;
@@ -135,12 +144,8 @@ module mk_regs (
   localparam [1:0] FIELD_PHI = 2'd2;
   localparam [1:0] FIELD_LAST = 2'd3;
 
-  localparam [DATA_W-1:0] CTRL_RESET = 32'h0000_0168;
-  localparam [DATA_W-1:0] MSIGMA_RESET = 32'h0000_0007;
   localparam [DATA_W-1:0] MU_RESET = 32'h0001_0000;
   localparam [DATA_W-1:0] ZETA_RESET = 32'h0000_0432;
-  localparam [DATA_W-1:0] REF_FREQ_RESET = 32'h0980_0000;
-  localparam [DATA_W-1:0] REF_AMP_RESET = 32'h0000_0400;
   localparam [DATA_W-1:0] TRIM_AMP_RESET = 32'h0000_8000;
   localparam [DATA_W-1:0] INTERVAL_RESET = 32'h0000_0400;
   localparam [DATA_W-1:0] GUARD_CTRL_RESET = 32'h0000_0002;
@@ -201,6 +206,12 @@ module mk_regs (
   input wire commit_pending;
   input wire est_busy;
   input wire guard_acquire;
+  input wire guard_last_good;
+  input wire [SHIFT_W-1:0] guard_mu_shift;
+  input wire guard_oob;
+  input wire [LEVEL_W-1:0] guard_residual;
+  input wire [LEVEL_W-1:0] guard_floor;
+  input wire [DATA_W-1:0] guard_oob_power;
   input wire lead_draining;
   input wire [FIFO_LEVEL_W-1:0] fifo_level;
   input wire [LANES-1:0] ovr_sticky;
@@ -213,6 +224,7 @@ module mk_regs (
   input wire [1:0] inc_update;
   input wire inc_freeze;
   input wire inc_oob;
+  input wire inc_acquire;
   input wire inc_commit;
   input wire [FIFO_LEVEL_W-1:0] overflow_inc;
 
@@ -398,15 +410,23 @@ module mk_regs (
   // ---------------------------------------------------------------------------
   // Read mux and error decode
   // ---------------------------------------------------------------------------
-  reg  [DATA_W-1:0] read_data;
-  reg               mapped;
-  reg               read_only;
+  reg  [  DATA_W-1:0] read_data;
+  reg                 mapped;
+  reg                 read_only;
 
-  wire [       5:0] status_bits;
-  wire [       3:0] count_index;
+  wire [STATUS_W-1:0] status_bits;
+  wire [         3:0] count_index;
 
   assign status_bits = {
-    bank_model, lead_draining, guard_acquire, est_busy, commit_pending, bank_active
+    guard_oob,
+    guard_mu_shift,
+    guard_last_good,
+    bank_model,
+    lead_draining,
+    guard_acquire,
+    est_busy,
+    commit_pending,
+    bank_active
   };
   assign count_index = word[3:0] - WORD_CNT_BASE[3:0];
 
@@ -459,6 +479,18 @@ module mk_regs (
       REG_WDOG_MULT[ADDR_W-1:2]:       read_data = wdog_mult_reg;
       REG_WDOG_WINDOW[ADDR_W-1:2]:     read_data = wdog_window_reg;
       REG_REJECT_RESTART[ADDR_W-1:2]:  read_data = reject_restart_reg;
+      REG_RESIDUAL[ADDR_W-1:2]: begin
+        read_data[LEVEL_W-1:0] = guard_residual;
+        read_only = 1'b1;
+      end
+      REG_RESIDUAL_FLOOR[ADDR_W-1:2]: begin
+        read_data[LEVEL_W-1:0] = guard_floor;
+        read_only = 1'b1;
+      end
+      REG_OOB_POWER[ADDR_W-1:2]: begin
+        read_data = guard_oob_power;
+        read_only = 1'b1;
+      end
       default: begin
         mapped = 1'b0;
       end
@@ -537,13 +569,24 @@ module mk_regs (
                         !(written[0] && written >= 32'd7 && written <= 32'd63);
 
   wire error;
+  wire decode_error;
   wire write_enable;
 
-  assign error         = access && (!mapped || (s_apb_pwrite && (read_only || msigma_bad)));
-  assign write_enable  = write_access && !error;
+  assign decode_error = !mapped || (s_apb_pwrite && (read_only || msigma_bad));
+  assign error        = access && decode_error;
+  assign write_enable = write_access && !error;
+
+  // PSLVERR from the setup-phase decode, so no port-to-port path. The register
+  // loads in every cycle, reset included, because a transfer held in reset
+  // completes in the first cycle after it.
+  reg error_reg;
+
+  always @(posedge clk) begin
+    error_reg <= decode_error;
+  end
 
   assign s_apb_pready  = rst_n;
-  assign s_apb_pslverr = error;
+  assign s_apb_pslverr = access && error_reg;
   assign s_apb_prdata  = (access && !s_apb_pwrite) ? read_data : {DATA_W{1'b0}};
 
   // ---------------------------------------------------------------------------
@@ -560,13 +603,13 @@ module mk_regs (
     if (!rst_n) begin
       ctrl_reg           <= CTRL_RESET[CTRL_W-1:0];
       msigma_reg         <= MSIGMA_RESET[FIELD6_W-1:0];
-      lead_reg           <= {FIELD6_W{1'b0}};
+      lead_reg           <= LEAD_RESET[FIELD6_W-1:0];
       lane_delay_reg     <= {DATA_W{1'b0}};
       mu_reg             <= MU_RESET[MU_W-1:0];
       zeta_reg           <= ZETA_RESET[ZETA_W-1:0];
       ref_freq_reg       <= REF_FREQ_RESET;
       ref_amp_reg        <= REF_AMP_RESET[AMP_W-1:0];
-      trim_phase_reg     <= {PHASE_W{1'b0}};
+      trim_phase_reg     <= TRIM_PHASE_RESET;
       trim_amp_reg       <= TRIM_AMP_RESET[TRIM_AMP_W-1:0];
       interval_reg       <= INTERVAL_RESET[INTERVAL_W-1:0];
       irq_enable_reg     <= {IRQ_W{1'b0}};
@@ -695,6 +738,7 @@ module mk_regs (
   assign irq_set[IRQ_OOB] = inc_oob;
   assign irq_set[IRQ_ROLLBACK] = inc_freeze;
   assign irq_set[IRQ_BUSY_SKIP] = (inc_busy_skip != 2'd0);
+  assign irq_set[IRQ_ACQUIRE] = inc_acquire;
 
   assign irq_clear = write_to(REG_IRQ_STATUS[ADDR_W-1:2]) ? written_ones[IRQ_W-1:0] : {IRQ_W{1'b0}};
 

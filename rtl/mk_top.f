@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/mk_ram_1r1w.v
+-f dv/sim_models/models.f
 rtl/mk_cos_lookup.v
 rtl/mk_calsched.v
 rtl/mk_ingest.v
@@ -17,6 +18,9 @@ rtl/mk_recip.v
 rtl/mk_nlms_norm.v
 rtl/mk_nlms_loop.v
 rtl/mk_nlms.v
+rtl/mk_guard_resid.v
+rtl/mk_guard_wdog.v
+rtl/mk_guard_oob.v
 rtl/mk_guard.v
 rtl/mk_pbank_div.v
 rtl/mk_pbank.v

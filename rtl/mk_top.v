@@ -44,6 +44,9 @@ module mk_top (
   localparam integer COUNT_W = 2;
   localparam integer ORDERS = 4;
   localparam integer U_W = 23;
+  localparam integer ERR_W = 24;
+  localparam integer SHIFT_W = 3;
+  localparam integer LEVEL_W = 24;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -291,11 +294,17 @@ module mk_top (
       .m_out_tag (out_tag)
   );
 
+  // The out-of-band flag reads the stage 6 output, so it joins the tag after
+  // the equalizer.
+  wire gd_oob;
+  wire [TAG_W-1:0] out_tag_flagged;
+  assign out_tag_flagged = out_tag | ({{(TAG_W - 1) {1'b0}}, gd_oob} << (TAG_EVT_LSB + EVT_OOB));
+
   mk_axis_out u_axis_out (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_out_data   (out_data),
-      .s_out_tag    (out_tag),
+      .s_out_tag    (out_tag_flagged),
       .cmd_discard  (cmd_discard),
       .m_axis_tready(m_axis_tready),
       .m_axis_tvalid(m_axis_tvalid),
@@ -328,6 +337,20 @@ module mk_top (
   wire [PAR_VEC_W-1:0] est_phi;
   wire est_busy;
   wire guard_acquire;
+  wire guard_last_good;
+  wire [LEVEL_W-1:0] guard_residual;
+  wire [LEVEL_W-1:0] guard_floor;
+  wire [APB_DATA_W-1:0] guard_oob_power;
+  wire [MAX_RESERVED-1:0] nl_test;
+  wire [MAX_RESERVED*LANE_IDX_W-1:0] nl_test_lane;
+  wire [MAX_RESERVED*ERR_W-1:0] nl_test_error;
+  wire [MAX_RESERVED-1:0] gd_outlier;
+  wire [SHIFT_W-1:0] gd_mu_shift;
+  wire gd_rollback;
+  wire [PAR_VEC_W-1:0] gd_rollback_alpha;
+  wire [PAR_VEC_W-1:0] gd_rollback_beta;
+  wire [PAR_VEC_W-1:0] gd_rollback_phi;
+  wire [MU_W-1:0] mu_scaled;
 
   wire [COUNT_W-1:0] inc_rej_ovr;
   wire [COUNT_W-1:0] inc_rej_invalid;
@@ -337,6 +360,10 @@ module mk_top (
   wire [COUNT_W-1:0] inc_update;
   wire inc_freeze;
   wire inc_oob;
+  wire inc_acquire;
+
+  // Step backoff of the watchdog
+  assign mu_scaled = cfg_mu >> gd_mu_shift;
 
   mk_guard u_guard (
       .clk               (clk),
@@ -347,6 +374,15 @@ module mk_top (
       .res_slot_ovr_prev (res_slot_ovr_prev),
       .res_blk_valid     (res_blk_valid),
       .res_ovr_vec       (res_ovr_vec),
+      .nl_test           (nl_test),
+      .nl_test_lane      (nl_test_lane),
+      .nl_test_error     (nl_test_error),
+      .cfg_mode          (cfg_mode),
+      .cfg_model         (cfg_model),
+      .cfg_ref_freq      (cfg_ref_freq),
+      .cfg_ref_amp       (cfg_ref_amp),
+      .cfg_trim_phase    (cfg_trim_phase),
+      .cfg_trim_amp      (cfg_trim_amp),
       .cfg_guard_ctrl    (cfg_guard_ctrl),
       .cfg_outlier_mult  (cfg_outlier_mult),
       .cfg_outlier_floor (cfg_outlier_floor),
@@ -358,14 +394,33 @@ module mk_top (
       .cfg_reject_restart(cfg_reject_restart),
       .oob_data          (stage_x[NUM_STAGES]),
       .oob_tag           (stage_tag[NUM_STAGES]),
+      .bank_active       (bank_active),
+      .bank_a_alpha      (bank_a_alpha),
+      .bank_a_beta       (bank_a_beta),
+      .bank_a_phi        (bank_a_phi),
+      .bank_b_alpha      (bank_b_alpha),
+      .bank_b_beta       (bank_b_beta),
+      .bank_b_phi        (bank_b_phi),
       .gd_slot_accept    (gd_slot_accept),
+      .gd_outlier        (gd_outlier),
+      .gd_mu_shift       (gd_mu_shift),
+      .gd_rollback       (gd_rollback),
+      .gd_rollback_alpha (gd_rollback_alpha),
+      .gd_rollback_beta  (gd_rollback_beta),
+      .gd_rollback_phi   (gd_rollback_phi),
+      .gd_oob            (gd_oob),
       .guard_evt         (guard_evt),
       .inc_rej_ovr       (inc_rej_ovr),
       .inc_rej_invalid   (inc_rej_invalid),
       .inc_rej_outlier   (inc_rej_outlier),
       .inc_freeze        (inc_freeze),
       .inc_oob           (inc_oob),
-      .guard_acquire     (guard_acquire)
+      .inc_acquire       (inc_acquire),
+      .guard_acquire     (guard_acquire),
+      .guard_last_good   (guard_last_good),
+      .guard_residual    (guard_residual),
+      .guard_floor       (guard_floor),
+      .guard_oob_power   (guard_oob_power)
   );
 
   mk_farrow_est u_farrow_est (
@@ -378,7 +433,7 @@ module mk_top (
       .cfg_mode      (cfg_mode),
       .cfg_model     (cfg_model),
       .cfg_est_lms   (cfg_est_lms),
-      .cfg_mu        (cfg_mu),
+      .cfg_mu        (mu_scaled),
       .cfg_zeta      (cfg_zeta),
       .cfg_ref_freq  (cfg_ref_freq),
       .cfg_trim_amp  (cfg_trim_amp),
@@ -409,6 +464,10 @@ module mk_top (
       .est_load_alpha(est_load_alpha),
       .est_load_beta (est_load_beta),
       .est_load_phi  (est_load_phi),
+      .gd_outlier    (gd_outlier),
+      .nl_test       (nl_test),
+      .nl_test_lane  (nl_test_lane),
+      .nl_test_error (nl_test_error),
       .est_alpha     (est_alpha),
       .est_beta      (est_beta),
       .est_phi       (est_phi),
@@ -435,6 +494,10 @@ module mk_top (
       .est_alpha          (est_alpha),
       .est_beta           (est_beta),
       .est_phi            (est_phi),
+      .gd_rollback        (gd_rollback),
+      .gd_rollback_alpha  (gd_rollback_alpha),
+      .gd_rollback_beta   (gd_rollback_beta),
+      .gd_rollback_phi    (gd_rollback_phi),
       .est_load           (est_load),
       .est_load_alpha     (est_load_alpha),
       .est_load_beta      (est_load_beta),
@@ -516,6 +579,12 @@ module mk_top (
       .commit_pending     (commit_pending),
       .est_busy           (est_busy),
       .guard_acquire      (guard_acquire),
+      .guard_last_good    (guard_last_good),
+      .guard_mu_shift     (gd_mu_shift),
+      .guard_oob          (gd_oob),
+      .guard_residual     (guard_residual),
+      .guard_floor        (guard_floor),
+      .guard_oob_power    (guard_oob_power),
       .lead_draining      (lead_draining),
       .fifo_level         (fifo_level),
       .ovr_sticky         (ovr_sticky),
@@ -527,6 +596,7 @@ module mk_top (
       .inc_update         (inc_update),
       .inc_freeze         (inc_freeze),
       .inc_oob            (inc_oob),
+      .inc_acquire        (inc_acquire),
       .inc_commit         (inc_commit),
       .overflow_inc       (overflow_inc),
       .est_alpha          (est_alpha),

@@ -17,7 +17,8 @@ module mk_nlms_props (
     input logic         est_load,
     input logic [383:0] est_load_alpha,
     input logic [383:0] est_load_beta,
-    input logic [383:0] est_load_phi
+    input logic [383:0] est_load_phi,
+    input logic [  2:0] gd_outlier
 );
 
   `include "mk_defs.vh"
@@ -35,6 +36,9 @@ module mk_nlms_props (
   logic [        1:0] inc_clamp;
   logic [        1:0] inc_update;
   logic               est_busy;
+  logic [        2:0] nl_test;
+  logic [       11:0] nl_test_lane;
+  logic [       71:0] nl_test_error;
 
   mk_nlms u_dut (
       .clk           (clk),
@@ -52,6 +56,10 @@ module mk_nlms_props (
       .est_load_alpha(est_load_alpha),
       .est_load_beta (est_load_beta),
       .est_load_phi  (est_load_phi),
+      .gd_outlier    (gd_outlier),
+      .nl_test       (nl_test),
+      .nl_test_lane  (nl_test_lane),
+      .nl_test_error (nl_test_error),
       .est_alpha     (est_alpha),
       .est_beta      (est_beta),
       .est_phi       (est_phi),
@@ -91,6 +99,8 @@ module mk_nlms_props (
   logic [3:0] lane_reg[MAX_RESERVED][1:WRITE_STAGE];
 
   logic [LANES-1:0] busy;
+  logic [MAX_RESERVED-1:0] started_now;
+  logic [MAX_RESERVED-1:0] cancel_now;
   logic [MAX_RESERVED-1:0] start;
   logic [MAX_RESERVED-1:0] skip;
   logic [MAX_RESERVED-1:0] write;
@@ -104,8 +114,11 @@ module mk_nlms_props (
     end
     for (int slot = 0; slot < MAX_RESERVED; slot++) begin
       start[slot] = use_reg[slot][TEST_STAGE] && !busy[lane_reg[slot][TEST_STAGE]];
-      skip[slot]  = use_reg[slot][TEST_STAGE] && busy[lane_reg[slot][TEST_STAGE]];
-      write[slot] = started_reg[slot][WRITE_STAGE] && !cancel_reg[slot][WRITE_STAGE] && !est_load;
+      skip[slot] = use_reg[slot][TEST_STAGE] && busy[lane_reg[slot][TEST_STAGE]];
+      started_now[slot] = started_reg[slot][WRITE_STAGE-1];
+      cancel_now[slot] = cancel_reg[slot][WRITE_STAGE-1] || est_load;
+      write[slot] = started_reg[slot][WRITE_STAGE] && !cancel_reg[slot][WRITE_STAGE] && !est_load &&
+          !gd_outlier[slot];
     end
   end
 
@@ -236,6 +249,14 @@ module mk_nlms_props (
       p_busy_model : assert (u_dut.busy_reg == busy);
       p_skip_count : assert (inc_busy_skip == skip_count_reg);
       p_update_count : assert (inc_update == write_count_reg);
+      p_test_model : assert (nl_test == (started_now & ~cancel_now));
+      // No write-back carries an epoch older than the last load.
+      p_epoch_current :
+      assert (
+          (!u_dut.slot_write[0] || u_dut.g_slot[0].epoch_tag_reg[15] == u_dut.epoch_reg) &&
+          (!u_dut.slot_write[1] || u_dut.g_slot[1].epoch_tag_reg[15] == u_dut.epoch_reg) &&
+          (!u_dut.slot_write[2] || u_dut.g_slot[2].epoch_tag_reg[15] == u_dut.epoch_reg));
+      p_outlier_no_write : assert ((gd_outlier & u_dut.slot_write) == 3'b000);
     end
     if (rst_n && past_run_reg && !past_load_reg) begin
       p_state_write : assert (state_kept);
@@ -278,11 +299,40 @@ module mk_nlms_props (
     pipe_match  = 1'b1;
     lane_match  = 1'b1;
     count_match = 1'b1;
-    for (int stage = 1; stage <= WRITE_STAGE; stage++) begin
+    for (int stage = 1; stage <= TEST_STAGE; stage++) begin
       if (u_dut.g_slot[0].live_reg[RTL_ENTRY+stage] != (use_reg[0][stage] && !cancel_reg[0][stage]) ||
           u_dut.g_slot[1].live_reg[RTL_ENTRY+stage] != (use_reg[1][stage] && !cancel_reg[1][stage]) ||
           u_dut.g_slot[2].live_reg[RTL_ENTRY+stage] != (use_reg[2][stage] && !cancel_reg[2][stage])) begin
         pipe_match = 1'b0;
+      end
+    end
+
+    // After the loop read a slot is cancelled by the epoch, which has moved
+    // by at most one for each cycle since the read.
+    for (int stage = TEST_STAGE + 1; stage <= WRITE_STAGE; stage++) begin
+      for (int slot = 0; slot < MAX_RESERVED; slot++) begin
+        logic       live;
+        logic [2:0] tag;
+        logic [2:0] distance;
+        case (slot)
+          0: begin
+            live = u_dut.g_slot[0].live_reg[RTL_ENTRY+stage];
+            tag  = u_dut.g_slot[0].epoch_tag_reg[RTL_ENTRY+stage];
+          end
+          1: begin
+            live = u_dut.g_slot[1].live_reg[RTL_ENTRY+stage];
+            tag  = u_dut.g_slot[1].epoch_tag_reg[RTL_ENTRY+stage];
+          end
+          default: begin
+            live = u_dut.g_slot[2].live_reg[RTL_ENTRY+stage];
+            tag  = u_dut.g_slot[2].epoch_tag_reg[RTL_ENTRY+stage];
+          end
+        endcase
+        distance = u_dut.epoch_reg - tag;
+        if ((live && distance == 3'd0) != (use_reg[slot][stage] && !cancel_reg[slot][stage]) ||
+            (live && 32'(distance) > stage - TEST_STAGE)) begin
+          pipe_match = 1'b0;
+        end
       end
     end
     for (int slot = 0; slot < MAX_RESERVED; slot++) begin

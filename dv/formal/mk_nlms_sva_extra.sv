@@ -8,6 +8,7 @@ module mk_nlms_sva_extra (
     input logic [  2:0] fe_slot_use,
     input logic [ 11:0] fe_slot_lane,
     input logic         est_load,
+    input logic [  2:0] gd_outlier,
     input logic [383:0] est_alpha,
     input logic [383:0] est_beta,
     input logic [383:0] est_phi,
@@ -50,8 +51,9 @@ module mk_nlms_sva_extra (
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       start[slot] = use_reg[slot][TEST_STAGE] && !busy[lane_reg[slot][TEST_STAGE]];
-      skip[slot]  = use_reg[slot][TEST_STAGE] && busy[lane_reg[slot][TEST_STAGE]];
-      write[slot] = started_reg[slot][WRITE_STAGE] && !cancel_reg[slot][WRITE_STAGE] && !est_load;
+      skip[slot] = use_reg[slot][TEST_STAGE] && busy[lane_reg[slot][TEST_STAGE]];
+      write[slot] = started_reg[slot][WRITE_STAGE] && !cancel_reg[slot][WRITE_STAGE] && !est_load &&
+          !gd_outlier[slot];
       if (write[slot]) sanctioned[lane_reg[slot][WRITE_STAGE]] = 1'b1;
     end
   end
@@ -162,6 +164,7 @@ bind mk_nlms mk_nlms_sva_extra u_mk_nlms_sva_extra (
     .fe_slot_use  (fe_slot_use),
     .fe_slot_lane (fe_slot_lane),
     .est_load     (est_load),
+    .gd_outlier   (gd_outlier),
     .est_alpha    (est_alpha),
     .est_beta     (est_beta),
     .est_phi      (est_phi),

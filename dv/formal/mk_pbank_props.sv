@@ -16,6 +16,10 @@ module mk_pbank_props (
     input logic [383:0] est_alpha,
     input logic [383:0] est_beta,
     input logic [383:0] est_phi,
+    input logic         gd_rollback,
+    input logic [383:0] gd_rollback_alpha,
+    input logic [383:0] gd_rollback_beta,
+    input logic [383:0] gd_rollback_phi,
     input logic         pick
 );
 
@@ -23,7 +27,8 @@ module mk_pbank_props (
 
   localparam int COMMIT_TIME = 61;
   localparam int START_WAIT = COMMIT_TIME + BANK_HOLDOFF;
-  localparam int SERVE_BOUND = START_WAIT + COMMIT_TIME;
+  // A rollback load holds a start back by one cycle.
+  localparam int SERVE_BOUND = START_WAIT + COMMIT_TIME + 1;
 
   logic                    est_load;
   logic [           383:0] est_load_alpha;
@@ -66,6 +71,10 @@ module mk_pbank_props (
       .est_alpha          (est_alpha),
       .est_beta           (est_beta),
       .est_phi            (est_phi),
+      .gd_rollback        (gd_rollback),
+      .gd_rollback_alpha  (gd_rollback_alpha),
+      .gd_rollback_beta   (gd_rollback_beta),
+      .gd_rollback_phi    (gd_rollback_phi),
       .est_load           (est_load),
       .est_load_alpha     (est_load_alpha),
       .est_load_beta      (est_load_beta),
@@ -98,8 +107,14 @@ module mk_pbank_props (
 
   always_ff @(posedge clk) init_reg <= 1'b0;
 
+  // The watchdog never loads in two consecutive cycles.
+  logic past_rollback_reg = 1'b0;
+
+  always_ff @(posedge clk) past_rollback_reg <= gd_rollback;
+
   always_comb begin
     if (init_reg) assume (!rst_n);
+    if (past_rollback_reg) assume (!gd_rollback);
   end
 
   // ---------------------------------------------------------------------------
@@ -178,7 +193,8 @@ module mk_pbank_props (
     if (rst_n) begin
       p_hold_a : assert (quiet_now[0] > 8'(BANK_HOLDOFF) || !written[0]);
       p_hold_b : assert (quiet_now[1] > 8'(BANK_HOLDOFF) || !written[1]);
-      p_request_sources : assert (!(cmd_commit || timer_hit) || u_dut.request);
+      p_request_sources : assert (!(cmd_commit || timer_hit || gd_rollback) || u_dut.request);
+      p_rollback_first : assert (!gd_rollback || (!u_dut.start && est_load));
       p_pending_seen : assert (!track_reg || served || commit_pending);
       p_served : assert (!track_reg || wait_reg <= 9'(SERVE_BOUND));
     end
@@ -267,11 +283,17 @@ module mk_pbank_props (
       h_timer : assert (u_dut.timer_reg == timer_reg);
       h_wait_open :
       assert (!track_reg || since_reg < wait_reg || (u_dut.pending_reg &&
-                            (wait_reg == 9'd1 || since_reg <= 8'(HOLD_END))));
+                            (wait_reg == 9'd1 || (wait_reg == 9'd2 && past_rollback_reg) ||
+                             since_reg <= 8'(HOLD_END + 1))));
+      // A request older than the last holdoff end waits past it only for a
+      // rollback in that cycle.
+      h_rollback_hold :
+      assert (!(track_reg && wait_reg >= 9'd2 && since_reg == 8'(HOLD_END + 1) &&
+                9'(since_reg) >= wait_reg) || past_rollback_reg);
       h_wait_served :
       assert (!track_reg || since_reg >= wait_reg ||
                               (since_reg <= 8'(COMMIT_TIME) &&
-                               wait_reg - 9'(since_reg) <= 9'(START_WAIT)));
+                               wait_reg - 9'(since_reg) <= 9'(START_WAIT + 1)));
     end
   end
 

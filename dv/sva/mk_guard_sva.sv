@@ -1,5 +1,5 @@
 // =============================================================================
-// mk_guard_sva.sv : slot qualification and event checks
+// mk_guard_sva.sv : slot qualification, residual test and event checks
 // =============================================================================
 
 module mk_guard_sva (
@@ -12,6 +12,19 @@ module mk_guard_sva (
     input logic [2:0] gd_slot_accept,
     input logic [1:0] inc_rej_ovr,
     input logic [1:0] inc_rej_invalid,
+    input logic [1:0] inc_rej_outlier,
+    input logic [2:0] nl_test,
+    input logic [2:0] gd_outlier,
+    input logic [2:0] gd_mu_shift,
+    input logic       gd_rollback,
+    input logic       gd_oob,
+    input logic       inc_freeze,
+    input logic       inc_oob,
+    input logic       inc_acquire,
+    input logic       guard_acquire,
+    input logic       guard_last_good,
+    input logic       wd_diverge,
+    input logic       entry,
     input logic [3:0] guard_evt
 );
 
@@ -27,6 +40,10 @@ module mk_guard_sva (
     assert property (@(posedge clk) disable iff (!rst_n)
         res_slot_valid[s] && (res_slot_ovr[s] || res_slot_ovr_prev[s] || !res_blk_valid)
         |=> !gd_slot_accept[s]);
+
+    // Only a tested slot is rejected as an outlier.
+    a_outlier_tested :
+    assert property (@(posedge clk) disable iff (!rst_n) gd_outlier[s] |-> $past(nl_test[s]));
   end
 
   // Every valid slot is either accepted or counted once.
@@ -39,8 +56,61 @@ module mk_guard_sva (
       $past(res_slot_valid)
   )));
 
-  a_events_unbuilt_low :
-  assert property (@(posedge clk) disable iff (!rst_n) guard_evt[3:1] == 3'b000);
+  // Counters move only on their own events
+  a_outlier_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(inc_rej_outlier) == 32'($countones(
+      gd_outlier
+  )));
+
+  a_freeze_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> inc_freeze == $past(
+      wd_diverge
+  ));
+
+  a_oob_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> inc_oob == (gd_oob && !$past(
+      gd_oob
+  )));
+
+  a_acquire_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> inc_acquire == $past(
+      entry
+  ));
+
+  a_acquire_state :
+  assert property (@(posedge clk) disable iff (!rst_n) inc_acquire |-> guard_acquire);
+
+  // A rollback loads only a valid last good copy, and never in acquisition
+  a_rollback_good :
+  assert property (@(posedge clk) disable iff (!rst_n) gd_rollback |-> inc_freeze && $past(
+      guard_last_good && !guard_acquire
+  ));
+
+  // The step backoff grows only at a divergence and shrinks by one at most
+  a_backoff_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && gd_mu_shift > $past(
+      gd_mu_shift
+  ) |-> inc_freeze && gd_mu_shift == $past(
+      gd_mu_shift
+  ) + 3'd1);
+
+  // Event flags of the block
+  a_event_oob_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !guard_evt[1]);
+
+  a_event_acquire :
+  assert property (@(posedge clk) disable iff (!rst_n) guard_evt[3] == guard_acquire);
+
+  a_acquire_after_reset :
+  assert property (@(posedge clk) !rst_n |=> guard_acquire);
 
 endmodule
 
@@ -54,5 +124,18 @@ bind mk_guard mk_guard_sva u_mk_guard_sva (
     .gd_slot_accept   (gd_slot_accept),
     .inc_rej_ovr      (inc_rej_ovr),
     .inc_rej_invalid  (inc_rej_invalid),
+    .inc_rej_outlier  (inc_rej_outlier),
+    .nl_test          (nl_test),
+    .gd_outlier       (gd_outlier),
+    .gd_mu_shift      (gd_mu_shift),
+    .gd_rollback      (gd_rollback),
+    .gd_oob           (gd_oob),
+    .inc_freeze       (inc_freeze),
+    .inc_oob          (inc_oob),
+    .inc_acquire      (inc_acquire),
+    .guard_acquire    (guard_acquire),
+    .guard_last_good  (guard_last_good),
+    .wd_diverge       (wd_diverge),
+    .entry            (entry),
     .guard_evt        (guard_evt)
 );

@@ -9,6 +9,9 @@ module mk_nlms_sva (
     input logic [  2:0] slot_start,
     input logic [  2:0] slot_retire,
     input logic [  2:0] slot_write,
+    input logic [  2:0] slot_test,
+    input logic [  2:0] gd_outlier,
+    input logic         est_load,
     input logic [ 11:0] read_lane,
     input logic [ 11:0] write_lane,
     input logic [383:0] est_alpha,
@@ -71,6 +74,30 @@ module mk_nlms_sva (
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Loads and write-backs
+  // ---------------------------------------------------------------------------
+  // A write-back belongs to a slot whose T0 is 15 cycles back, and a load in
+  // T0-13 to T0+15 cancels it, so none lands within 28 cycles of a load.
+  localparam int CANCEL_SPAN = 28;
+
+  int since_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_load <= CANCEL_SPAN + 1;
+    end else if (est_load) begin
+      since_load <= 0;
+    end else if (since_load <= CANCEL_SPAN) begin
+      since_load <= since_load + 1;
+    end
+  end
+
+  a_no_stale_write :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_write != '0 |-> !est_load &&
+      since_load >= CANCEL_SPAN)
+  else $error("write-back %0d cycles after a load", since_load);
+
+  // ---------------------------------------------------------------------------
   // Slots of one cycle
   // ---------------------------------------------------------------------------
   for (genvar s = 0; s < MAX_RESERVED; s++) begin : g_slot
@@ -82,6 +109,13 @@ module mk_nlms_sva (
 
     a_write_retires :
     assert property (@(posedge clk) disable iff (!rst_n) slot_write[s] |-> slot_retire[s]);
+
+    // A rejected outlier writes nothing, and every write-back was tested.
+    a_outlier_no_write :
+    assert property (@(posedge clk) disable iff (!rst_n) gd_outlier[s] |-> !slot_write[s]);
+
+    a_write_tested :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_write[s] |-> $past(slot_test[s]));
   end
 
 endmodule
@@ -93,6 +127,9 @@ bind mk_nlms mk_nlms_sva u_mk_nlms_sva (
     .slot_start (slot_start),
     .slot_retire(slot_retire),
     .slot_write (slot_write),
+    .slot_test  (slot_test),
+    .gd_outlier (gd_outlier),
+    .est_load   (est_load),
     .read_lane  (read_lane),
     .write_lane (write_lane),
     .est_alpha  (est_alpha),

@@ -16,7 +16,9 @@ module mk_pbank_sva (
     input logic       mean_reg,
     input logic       issue_reg,
     input logic [4:0] issue_item_reg,
-    input logic       inc_commit_reg
+    input logic       inc_commit_reg,
+    input logic       gd_rollback,
+    input logic       est_load
 );
 
   localparam integer HOLDOFF = 128;
@@ -67,6 +69,13 @@ module mk_pbank_sva (
       !active_reg && !target_reg && !mean_reg && !issue_reg && issue_item_reg == 0 &&
       !inc_commit_reg)
   else $error("control state not at its reset value after a reset");
+
+  // A rollback load goes first, and a commit never starts with it
+  a_rollback_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) gd_rollback |-> !start && est_load);
+
+  a_rollback_requests :
+  assert property (@(posedge clk) disable iff (!rst_n) gd_rollback |=> pending_reg);
 
   // A commit flips within its schedule
   a_flip_bound :

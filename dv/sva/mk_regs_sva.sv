@@ -14,7 +14,9 @@ module mk_regs_sva (
     input logic        cmd_commit,
     input logic        cmd_discard,
     input logic        cmd_ovr_clear,
-    input logic        irq
+    input logic        irq,
+    input logic        inc_acquire,
+    input logic [ 7:0] irq_status_reg
 );
 
   logic access;
@@ -44,6 +46,16 @@ module mk_regs_sva (
   a_commit_cause :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_commit |-> $past(
       access && s_apb_pwrite && !s_apb_pslverr
+  ));
+
+  // The acquisition interrupt sets only on an entry
+  a_acquire_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && irq_status_reg[7] && !$past(
+      irq_status_reg[7]
+  ) |-> $past(
+      inc_acquire
   ));
 
   // Quiet ports in reset

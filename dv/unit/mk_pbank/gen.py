@@ -97,15 +97,21 @@ class BankModel:
         self.commits = 0
 
     def outputs(self, inputs):
-        start = self.pending and not self.busy and self.holdoff == 0
+        rollback = inputs["rb"]
+        start = self.pending and not self.busy and self.holdoff == 0 and not rollback
         manual = inputs["mode"] in (MODE_MANUAL, MODE_OFF)
-        est_load = int(start and manual)
+        est_load = int((start and manual) or rollback)
+        if rollback:
+            load = [list(inputs["rb_" + name]) for name in ("alpha", "beta", "phi")]
+        else:
+            load = [[clamp(v, limit) for v in inputs["stage_" + name]] for name, limit in
+                    (("alpha", ALPHA_LIMIT), ("beta", BETA_LIMIT), ("phi", PHI_LIMIT))]
         return {"active": self.active, "model": self.active_model,
                 "pending": int(self.pending or self.busy), "inc": self.inc_commit,
                 "est_load": est_load,
-                "load_alpha": [clamp(v, ALPHA_LIMIT) for v in inputs["stage_alpha"]],
-                "load_beta": [clamp(v, BETA_LIMIT) for v in inputs["stage_beta"]],
-                "load_phi": [clamp(v, PHI_LIMIT) for v in inputs["stage_phi"]],
+                "load_alpha": load[0],
+                "load_beta": load[1],
+                "load_phi": load[2],
                 "banks": [{key: list(values) for key, values in bank.items()}
                           for bank in self.banks]}
 
@@ -121,8 +127,10 @@ class BankModel:
         mode = inputs["mode"]
         interval = max(inputs["interval"], 128)
         timer_hit = mode == MODE_AUTO and self.timer + 1 >= interval
-        start = self.pending and not self.busy and self.holdoff == 0
-        request = timer_hit or inputs["cmd"] or (inputs["model"] != self.started_model and not start)
+        # Bank specification, section 2.2: no start in a rollback cycle
+        start = self.pending and not self.busy and self.holdoff == 0 and not inputs["rb"]
+        request = (timer_hit or inputs["cmd"] or inputs["rb"]
+                   or (inputs["model"] != self.started_model and not start))
 
         self.timer = 0 if (mode != MODE_AUTO or timer_hit) else self.timer + 1
         self.pending = int(request or (self.pending and not start))
@@ -180,9 +188,11 @@ def random_params(rng, spread=1.0):
 
 def stimulus(rng):
     """Yield the inputs of every cycle after reset."""
-    state = {"mode": MODE_AUTO, "model": 0, "cm": 1, "interval": 0x400, "cmd": 0, "rst": 0}
+    state = {"mode": MODE_AUTO, "model": 0, "cm": 1, "interval": 0x400, "cmd": 0, "rst": 0,
+             "rb": 0}
     est = list(random_params(rng, 0.4))
     stage = [[0] * LANES for _ in range(3)]
+    good = list(random_params(rng, 0.5))
 
     def cycle_inputs():
         lane = rng.randrange(LANES)
@@ -192,7 +202,8 @@ def stimulus(rng):
         inputs = dict(state)
         inputs.update({"est_alpha": list(est[0]), "est_beta": list(est[1]), "est_phi": list(est[2]),
                        "stage_alpha": list(stage[0]), "stage_beta": list(stage[1]),
-                       "stage_phi": list(stage[2])})
+                       "stage_phi": list(stage[2]), "rb_alpha": list(good[0]),
+                       "rb_beta": list(good[1]), "rb_phi": list(good[2])})
         return inputs
 
     def run(cycles, **changes):
@@ -204,6 +215,14 @@ def stimulus(rng):
     def command():
         state["cmd"] = 1
         yield cycle_inputs()
+        state["cmd"] = 0
+
+    def rollback(with_command=False):
+        good[:] = list(random_params(rng, 0.5))
+        state["rb"] = 1
+        state["cmd"] = int(with_command)
+        yield cycle_inputs()
+        state["rb"] = 0
         state["cmd"] = 0
 
     # Reset state, then the first timer commit at cycle 1023
@@ -270,6 +289,29 @@ def stimulus(rng):
         yield from run(rng.randrange(1, 120))
     yield from run(300, mode=MODE_FREEZE)
 
+    # Rollback loads: alone, against a command, in the start cycle of a
+    # pending commit, during a commit and in manual mode
+    yield from run(300, mode=MODE_AUTO, model=0, cm=1, interval=0x400)
+    yield from rollback()
+    yield from run(200)
+    yield from rollback(with_command=True)
+    yield from run(5)
+    yield from rollback()
+    yield from run(250)
+    yield from command()
+    yield from run(20)
+    yield from rollback()
+    yield from run(300, mode=MODE_MANUAL)
+    yield from command()
+    yield from run(200)
+    yield from command()
+    for _ in range(130):
+        if rng.randrange(8) == 0:
+            yield from rollback()
+        else:
+            yield from run(1)
+    yield from run(300, mode=MODE_FREEZE)
+
     # Reset while a request waits out the holdoff, then while a commit runs
     yield from run(300, model=0, cm=1)
     yield from command()
@@ -311,7 +353,9 @@ def main():
                                 + [pack(inputs[name], PAR_W) for name in
                                    ("est_alpha", "est_beta", "est_phi",
                                     "stage_alpha", "stage_beta", "stage_phi")]
-                                + [f"{inputs['rst']:x}"]) + "\n")
+                                + [f"{inputs['rst']:x}", f"{inputs['rb']:x}"]
+                                + [pack(inputs[name], PAR_W) for name in
+                                   ("rb_alpha", "rb_beta", "rb_phi")]) + "\n")
             result = model.outputs(inputs)
             line = [f"{result['active']:x}", f"{result['model']:x}", f"{result['pending']:x}",
                     f"{result['inc']:x}", f"{result['est_load']:x}",

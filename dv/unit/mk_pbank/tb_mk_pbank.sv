@@ -26,6 +26,9 @@ module tb_mk_pbank;
   logic [VEC_W-1:0] est_alpha, est_beta, est_phi;
   logic est_load;
   logic [VEC_W-1:0] est_load_alpha, est_load_beta, est_load_phi;
+  logic gd_rollback;
+  logic [VEC_W-1:0] gd_rollback_alpha, gd_rollback_beta, gd_rollback_phi;
+  logic [3:0] exp_rb;
   logic bank_active, bank_model, commit_pending, inc_commit;
   logic [LANES*20-1:0] bank_a_g, bank_b_g, bank_a_hinv, bank_b_hinv, bank_a_hp1, bank_b_hp1;
   logic [LANES*30-1:0] bank_a_o, bank_b_o;
@@ -48,6 +51,10 @@ module tb_mk_pbank;
       .est_alpha          (est_alpha),
       .est_beta           (est_beta),
       .est_phi            (est_phi),
+      .gd_rollback        (gd_rollback),
+      .gd_rollback_alpha  (gd_rollback_alpha),
+      .gd_rollback_beta   (gd_rollback_beta),
+      .gd_rollback_phi    (gd_rollback_phi),
       .est_load           (est_load),
       .est_load_alpha     (est_load_alpha),
       .est_load_beta      (est_load_beta),
@@ -127,6 +134,7 @@ module tb_mk_pbank;
   integer cycle = 0;
   integer flips = 0;
   integer loads = 0;
+  integer rollbacks = 0;
   integer pending_cycles = 0;
   integer resets = 0;
 
@@ -204,6 +212,8 @@ module tb_mk_pbank;
     cmd_commit = 1'b0;
     {cfg_stage_alpha, cfg_stage_beta, cfg_stage_phi} = '0;
     {est_alpha, est_beta, est_phi} = '0;
+    gd_rollback = 1'b0;
+    {gd_rollback_alpha, gd_rollback_beta, gd_rollback_phi} = '0;
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
 
@@ -211,7 +221,7 @@ module tb_mk_pbank;
     forever begin
       count = $fscanf(
           stim_file,
-          "%h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           exp_mode,
           exp_model,
           exp_cm,
@@ -223,9 +233,14 @@ module tb_mk_pbank;
           cfg_stage_alpha,
           cfg_stage_beta,
           cfg_stage_phi,
-          exp_rst
+          exp_rst,
+          exp_rb,
+          gd_rollback_alpha,
+          gd_rollback_beta,
+          gd_rollback_phi
       );
-      if (count != 12) break;
+      if (count != 16) break;
+      gd_rollback = exp_rb[0];
       cfg_mode = exp_mode[1:0];
       cfg_model = exp_model[0];
       cfg_cm_remove = exp_cm[0];
@@ -290,6 +305,7 @@ module tb_mk_pbank;
         check("est_load_beta", 1024'(est_load_beta), 1024'(exp_load_beta));
         check("est_load_phi", 1024'(est_load_phi), 1024'(exp_load_phi));
         loads++;
+        if (gd_rollback) rollbacks++;
       end
       check_bank(0);
       check_bank(1);
@@ -313,12 +329,13 @@ module tb_mk_pbank;
 
     if (cycle < 1000) begin
       $display("TEST FAILED: only %0d cycles of stimulus", cycle);
-    end else if (flips < 10 || loads < 2 || resets < 2) begin
-      $display("TEST FAILED: too few events, %0d flips, %0d manual loads, %0d reset cycles", flips,
-               loads, resets);
+    end else if (flips < 10 || loads < 2 || resets < 2 || rollbacks < 5) begin
+      $display("TEST FAILED: too few events, %0d flips, %0d loads, %0d rollbacks, %0d reset cycles",
+               flips, loads, rollbacks, resets);
     end else if (errors == 0) begin
-      $display("cycles %0d, flips %0d, manual loads %0d, pending cycles %0d, reset cycles %0d",
-               cycle, flips, loads, pending_cycles, resets);
+      $display(
+          "cycles %0d, flips %0d, loads %0d, rollbacks %0d, pending cycles %0d, reset cycles %0d",
+          cycle, flips, loads, rollbacks, pending_cycles, resets);
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d mismatches", errors);

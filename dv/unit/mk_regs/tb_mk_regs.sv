@@ -36,7 +36,11 @@ module tb_mk_regs;
   logic cmd_commit, cmd_discard, cmd_ovr_clear;
 
   logic bank_active = 0, bank_model = 0, commit_pending = 0, est_busy = 0;
-  logic guard_acquire = 0, lead_draining = 0;
+  logic guard_acquire = 1, lead_draining = 0;
+  logic guard_last_good = 0, guard_oob = 0, inc_acquire = 0;
+  logic [2:0] guard_mu_shift = '0;
+  logic [23:0] guard_residual = 24'h800000, guard_floor = '0;
+  logic [31:0] guard_oob_power = '0;
   logic [6:0] fifo_level = '0, overflow_inc = '0;
   logic [15:0] ovr_sticky = '0;
   logic [1:0] inc_rej_ovr = 0, inc_rej_invalid = 0, inc_rej_outlier = 0, inc_busy_skip = 0;
@@ -101,6 +105,12 @@ module tb_mk_regs;
       .commit_pending     (commit_pending),
       .est_busy           (est_busy),
       .guard_acquire      (guard_acquire),
+      .guard_last_good    (guard_last_good),
+      .guard_mu_shift     (guard_mu_shift),
+      .guard_oob          (guard_oob),
+      .guard_residual     (guard_residual),
+      .guard_floor        (guard_floor),
+      .guard_oob_power    (guard_oob_power),
       .lead_draining      (lead_draining),
       .fifo_level         (fifo_level),
       .ovr_sticky         (ovr_sticky),
@@ -112,6 +122,7 @@ module tb_mk_regs;
       .inc_update         (inc_update),
       .inc_freeze         (inc_freeze),
       .inc_oob            (inc_oob),
+      .inc_acquire        (inc_acquire),
       .inc_commit         (inc_commit),
       .overflow_inc       (overflow_inc),
       .est_alpha          (est_alpha),
@@ -174,16 +185,19 @@ module tb_mk_regs;
     add(12'h028, RW, 32'h00008000, 32'h3FFFF);
     add(12'h02C, RW, 32'h00000400, 32'hFFFFF);
     add(12'h030, WO, 32'h00000000, 0);
-    add(12'h034, RO, 32'h00000000, 0);
+    add(12'h034, RO, 32'h00000008, 0);
     add(12'h038, RO, 32'h00000000, 0);
     add(12'h03C, RO, 32'h0000006B, 0);
     add(12'h040, W1C, 32'h00000000, 0);
-    add(12'h044, RW, 32'h00000000, 32'h7F);
+    add(12'h044, RW, 32'h00000000, 32'hFF);
     add(12'h048, RO, 32'h00000000, 0);
     add(12'h04C, RW, 32'h00000002, 32'hF);
     for (int offset = 12'h050; offset <= 12'h06C; offset += 4) begin
       add(12'(offset), RW, 32'h0, 32'hFFFFFFFF);
     end
+    add(12'h074, RO, 32'h00800000, 0);
+    add(12'h078, RO, 32'h00000000, 0);
+    add(12'h07C, RO, 32'h00000000, 0);
     for (int offset = 12'h080; offset <= 12'h0A4; offset += 4) begin
       add(12'(offset), RO, 32'h0, 0);
     end
@@ -406,7 +420,7 @@ module tb_mk_regs;
 
   task automatic test_irq();
     // Each event source sets its own bit
-    write32(12'h044, 32'h7F);
+    write32(12'h044, 32'hFF);
     @(negedge clk);
     overflow_inc = 7'd3;
     @(negedge clk);
@@ -429,14 +443,17 @@ module tb_mk_regs;
     inc_busy_skip = 2'd1;
     @(negedge clk);
     inc_busy_skip = 0;
+    inc_acquire   = 1;
+    @(negedge clk);
+    inc_acquire = 0;
     #1;
     expect_eq("irq all", 32'(irq), 1);
-    read32(12'h040, 32'h7F);
+    read32(12'h040, 32'hFF);
     write32(12'h044, 32'h0);
     #1;
     expect_eq("irq masked", 32'(irq), 0);
     write32(12'h044, 32'h08);
-    write32(12'h040, 32'h77);
+    write32(12'h040, 32'hF7);
     read32(12'h040, 32'h08);
     #1;
     expect_eq("irq commit", 32'(irq), 1);
@@ -545,7 +562,7 @@ module tb_mk_regs;
     read32(12'h0A0, 3);
     read32(12'h0A4, 1);
     write32(12'h030, 32'h4);
-    write32(12'h040, 32'h7F);
+    write32(12'h040, 32'hFF);
   endtask
 
   task automatic test_status_and_readback();
@@ -563,6 +580,25 @@ module tb_mk_regs;
     lead_draining = 1;
     read32(12'h034, 32'h14);
     {est_busy, lead_draining} = '0;
+    guard_last_good = 1;
+    guard_mu_shift = 3'd5;
+    guard_oob = 1;
+    read32(12'h034, 32'h6C0);
+    {guard_last_good, guard_oob} = '0;
+    guard_mu_shift = 3'd2;
+    read32(12'h034, 32'h100);
+    guard_mu_shift = '0;
+    guard_acquire = 1;
+    guard_residual = 24'($urandom);
+    guard_floor = 24'($urandom);
+    guard_oob_power = $urandom;
+    read32(12'h074, 32'(guard_residual));
+    read32(12'h078, 32'(guard_floor));
+    read32(12'h07C, guard_oob_power);
+    write32(12'h07C, 32'h1, 1'b1);
+    guard_residual = 24'h800000;
+    guard_floor = '0;
+    guard_oob_power = '0;
     fifo_level = 0;
     ovr_sticky = 0;
 

@@ -59,7 +59,7 @@ The tables and their contents are listed below.
    * - ``BWEQ_E``
      - 33
      - equalizer for ``F(e^jw, 0)``
-     - 132
+     - 128
    * - ``EST_B_C0`` .. ``EST_B_C3``
      - 65
      - fit of ``F(e^jw, 0) C_l(e^jw)`` for the bandwidth bank, ``C_0 = 1``
@@ -107,8 +107,20 @@ passband error ``|Q(e^jw) - 1|``.
 3.4 Equalizer
 -------------
 
-``BWEQ_E`` fits ``1/F(e^jw, 0)`` by least squares over [0, 0.8 pi], with a
-guard band from 0.82 pi to pi of weight 0.001.
+``BWEQ_E`` fits ``1/F(e^jw, 0)`` over [0, 0.8 pi] by complex minimax, solved
+as a linear program on the projections of the error on 16 directions as in
+section 3.5. A guard band from 0.82 pi to pi carries weight 0.001 so that the
+taps stay bounded. The taps are quantized by the minimax form of section 3.6.
+
+A least-squares fit of the same grid is not used. It leaves its largest error
+(2.2e-3) at 0.8 pi, where the highest tone of the ten-tone input lies,
+four-digit quantization spreads a similar error over the band, and its gain
+above 0.8 pi raises the quantization noise of the samples. With that table
+the two-pass aGSI with tables loses 1.9 dB of SNDR in the bandwidth model
+(Merak-TIADC Convergence Study, section 10).
+
+The centred window cannot reach 1e-4, because ``1/F(e^jw, 0)`` holds an echo
+at 16 samples whose tail lies past tap 16.
 
 3.5 Estimator tables
 --------------------
@@ -183,8 +195,8 @@ taps.
      - 2.5e-3
      - 2.0e-3
    * - ``|E(w) F(w, 0) - 1|``
-     - 2.5e-3
-     - 2.1e-3
+     - 1.5e-3
+     - 1.3e-3
    * - ``|G_l(w) - F(w, 0) C_l(w)| / |F(w, 0)|``, reference band, ``l`` = 0 to 3
      - 1.0e-4
      - 2.4e-5

@@ -11,8 +11,10 @@ the method paper ("A Novel Iterative Structure for Online Calibration of
 M-Channel Time-Interleaved ADCs", section IV, eq. 12, 16, 17 and 21). It is
 built from three units.
 
-* mk_guard qualifies every reserved sample against the block valid bit and the
-  over-range history, and produces the guard events and rejection counts.
+* mk_guard qualifies every reserved sample against the block valid bit, the
+  over-range history and its residual, tracks acquisition, runs the
+  divergence watchdog with rollback and the out-of-band monitor, and produces
+  the guard events and counts.
 * mk_farrow_est computes the subfilter responses ``G_l`` at the reference
   frequency in a serial pass, and the reference terms ``u_l`` of up to three
   reserved samples a clock.
@@ -82,6 +84,21 @@ the sign bit for signed quantities.
      - 14
      - 2^-22
      - ``rnd(phi2*phi, 22)``
+   * - Pass phase residual
+     - ``r_d``
+     - 20
+     - 2^-32 turn
+     - section 3.1
+   * - Residual angle
+     - ``w_d``
+     - 15
+     - 2^-24 rad
+     - section 3.1
+   * - Corrected cosine and sine
+     - ``cf_d``, ``sf_d``
+     - 18
+     - 2^-17
+     - amplitude 131071, as ``cos_t``
    * - Subfilter response
      - ``GR_l``, ``GI_l``
      - 22
@@ -182,15 +199,29 @@ as listed below. Taps outside the table are zero.
      - ``EST_B_C0``, ``d`` = -32 to 32
      - ``EST_B_C1..3``, ``d`` = -32 to 32
 
-With ``p_d = (-d*F) mod 2^32`` and the taps as signed integers with 20
-fraction bits, the pass computes for every ``l`` that the table gives::
+With ``p_d = (-d*F) mod 2^32`` the pass splits the phase of tap ``d`` into
+the table index ``i_d = idx(p_d)`` and the residual ``r_d``, which is bits 19
+to 0 of ``p_d`` read as a signed 20-bit number (-2^19 to 2^19-1), so that
+``p_d = i_d*2^20 + r_d`` modulo 2^32. The table values are corrected by the
+first-order term of the residual angle::
 
-   GR_l = sat22(rnd(sum_{d=-32..32} C_l[d] * cos_t(idx(p_d)), 19))
-   GI_l = sat22(rnd(sum_{d=-32..32} C_l[d] * sin_t(idx(p_d)), 19))
+   w_d  = rnd(r_d * 25736, 20)
+   cf_d = cos_t(i_d) - rnd(sin_t(i_d) * w_d, 24)
+   sf_d = sin_t(i_d) + rnd(cos_t(i_d) * w_d, 24)
 
-In the timing model ``GR_0 = 2^18`` and ``GI_0 = 0``. The sums are exact. The
-pass takes one complex product a clock over 4 x 65 taps, and it borrows the
-cosine tables and the first two multipliers of slot 0.
+The constant 25736 is ``round(pi*2^13)``, so ``w_d`` is the residual angle
+``2*pi*r_d/2^32`` in units of 2^-24 rad, and ``|w_d| <= 12868``. ``cf_d``
+and ``sf_d`` lie in [-131071, 131071] for every index and residual. With the
+taps as signed integers with 20 fraction bits, the pass computes for every
+``l`` that the table gives::
+
+   GR_l = sat22(rnd(sum_{d=-32..32} C_l[d] * cf_d, 19))
+   GI_l = sat22(rnd(sum_{d=-32..32} C_l[d] * sf_d, 19))
+
+In the timing model ``GR_0 = 2^18`` and ``GI_0 = 0``. The sums are exact.
+When ``F`` is a multiple of 2^20 every ``w_d`` is zero and ``cf_d``, ``sf_d``
+are the table values. The pass takes one tap a clock over 4 x 65 taps, and it
+borrows the cosine table and the first two multipliers of slot 0.
 
 3.2 When the pass runs
 ----------------------
@@ -203,6 +234,66 @@ a running pass. Every slot with ``T0`` in ``[c, c + G_HOLD - 1]``, where
 never used and is counted by no counter other than the guard counters of
 section 7. Slots with ``T0 < c`` complete with the responses of the previous
 pass.
+
+3.3 Accuracy
+------------
+
+For every index and every ``w_d``, the pair ``(cf_d, sf_d)`` lies within 1.42
+codes of ``131071*exp(j*2*pi*p_d/2^32)``. The error is made of the rounding
+of the table and of the correction (half a code each, in each part), the
+dropped second-order term (0.04 code) and the rounding of ``w_d`` (0.005
+code). With ``G_l`` the exact response of the committed taps at ``F``, the
+responses therefore meet, at every ``F``::
+
+   |(GR_l + j*GI_l)*2^-18 - (131071/131072)*G_l|
+        <= 1.42*2^-37*sum_d |C_l[d]| + 2^-18.5
+
+The factor 131071/131072 is the amplitude of ``cos_t``, which ``ac`` and
+``as`` of section 4.1 carry as well. ``make coeffs-check`` evaluates the
+correction for all 4096 indices and all 25,737 values of ``w_d``, and
+evaluates the equations of section 3.1 at every ``F`` from 0x3200_0000 to
+0x3600_0000 in steps of 2^12 and at 20,000 random ``F`` over the whole 32-bit
+range. The bound and the largest error it found are listed below for each
+subfilter.
+
+.. list-table:: Response error, ``make coeffs-check``
+   :header-rows: 1
+
+   * - Subfilter
+     - ``sum |C_l|``
+     - Bound
+     - Largest error found
+   * - ``VDF_T_C1``
+     - 4.54
+     - 5.2e-5
+     - 2.7e-5
+   * - ``VDF_T_C2``
+     - 4.43
+     - 5.1e-5
+     - 1.9e-5
+   * - ``VDF_T_C3``
+     - 4.38
+     - 5.0e-5
+     - 2.3e-5
+   * - ``EST_B_C0``
+     - 4.78
+     - 5.4e-5
+     - 1.1e-5
+   * - ``EST_B_C1``
+     - 4.11
+     - 4.7e-5
+     - 1.3e-5
+   * - ``EST_B_C2``
+     - 4.32
+     - 4.9e-5
+     - 1.2e-5
+   * - ``EST_B_C3``
+     - 7.62
+     - 8.5e-5
+     - 2.0e-5
+
+Without the correction, the phase of each tap would be rounded to 1/4096
+turn, and the error would reach 2.3e-3 at frequencies off the 2^20 grid.
 
 4. Slot Arithmetic
 ==================
@@ -328,11 +419,11 @@ sub-ADCs. The steps of a slot occupy the cycles listed below.
      - ``t``, ``x1``, ``m``, ``n_*`` and in the loop products, ``P``, ``Q``,
        ``e``
    * - ``T0+14``
-     - mk_nlms
-     - ``d_a``, ``d_b``, ``d_p``
+     - mk_nlms, mk_guard
+     - ``d_a``, ``d_b``, ``d_p``, residual test
    * - ``T0+15``
      - mk_nlms
-     - clamped add, write-back
+     - clamped add, write-back unless rejected as outlier
    * - ``T0+16``, ``T0+17``
      - mk_nlms
      - ``phi2`` and ``phi3`` written
@@ -362,8 +453,10 @@ only after an Msigma change brings a sub-ADC back within six blocks.
 5.3 Manual load
 ---------------
 
-``est_load`` in cycle ``L`` replaces ``alpha``, ``beta`` and ``phi`` of all
-sixteen sub-ADCs with ``clamp(est_load_alpha[k], ALPHA_LIMIT)`` and the like
+``est_load`` in cycle ``L`` comes from mk_pbank, either for a commit in
+manual or off mode (Parameter Bank specification, section 3.1) or for a
+watchdog rollback (section 7.7). It replaces ``alpha``, ``beta`` and ``phi``
+of all sixteen sub-ADCs with ``clamp(est_load_alpha[k], ALPHA_LIMIT)`` and the like
 at the end of cycle ``L``. A sweep then refreshes ``phi2[j]`` at the end of
 cycle ``L+1+j`` and ``phi3[j]`` at the end of cycle ``L+2+j`` for ``j`` = 0
 to 15, by the equations of section 4.4 from the loaded ``phi``. A load in a
@@ -378,8 +471,9 @@ before the end of the sweep.
 6. Modes
 ========
 
-``cfg_mode`` is sampled in cycle ``T0``. A slot that passes the guard is used
-only in auto mode and when it is not held. In freeze, manual and off the
+``cfg_mode`` is sampled in cycle ``T0``. A slot that passes the
+qualification of section 7.1 at ``T0`` is used only in auto mode and when it
+is not held. In freeze, manual and off the
 state changes only by a manual load, and unused slots are counted nowhere. ``CTRL.EST_LMS`` selects
 LMS (1) or NLMS (0) for every slot sampled with it. In auto mode every used
 slot goes on to the busy test of section 5.2.
@@ -387,13 +481,32 @@ slot goes on to the busy test of section 5.2.
 7. Guard
 ========
 
+mk_guard qualifies every slot in two steps. At ``T0`` it rejects slots of
+invalid blocks and slots near over-range. At ``T0+14``, when the error of a
+slot that has started its update is known, it applies the residual test, so
+an outlier is stopped before its write-back in ``T0+15``. From the residuals
+of the slots it accepts it keeps a running residual level, which ends the
+acquisition state and feeds the divergence watchdog. The out-of-band monitor
+runs apart from the slots on the compensated output. It flags, counts and
+interrupts, and never gates an update.
+
+Each rule below is written as register equations. A register written "at the
+end of cycle ``c``" shows its new value from cycle ``c+1``, and a register
+named without a cycle is read in the cycle of the equation. Cycle 0 is the
+first cycle with ``rst_n`` high. Only the bits of the guard registers listed
+in the Interface Specification, section 6.2, are used. The other bits are
+stored and read back. A setting is sampled in the cycle of the equation that
+uses it.
+
 7.1 Qualification
 -----------------
 
 mk_guard keeps the over-range vectors of the 15 blocks before the current one,
 each masked by its own block valid bit and zero after reset. With ``H`` =
 ``GUARD_CTRL[3:0]`` sampled in cycle ``T0``, a slot (``res_slot_valid`` high)
-is rejected for the first reason that applies in the following order.
+is rejected for the first reason that applies in the following order. Only a
+slot that passes the first two reasons and starts an update (section 7.3)
+meets the third.
 
 .. list-table:: Rejection
    :header-rows: 1
@@ -402,18 +515,19 @@ is rejected for the first reason that applies in the following order.
      - Condition
      - Counter
    * - Invalid block
-     - ``res_blk_valid`` low
+     - ``res_blk_valid`` low in ``T0``
      - ``CNT_REJ_INVALID``
    * - Over-range
      - ``res_slot_ovr``, or ``res_slot_ovr_prev``, or bit ``k`` of the
        over-range vector of any block that left mk_ingest in cycles ``T0-1``
        to ``T0-H``
      - ``CNT_REJ_OVR``
+   * - Outlier
+     - residual test of section 7.3 in ``T0+14``
+     - ``CNT_REJ_OUTLIER``
 
-A rejected slot never updates. Rejections are counted in every mode and also
-while the estimator is held. ``guard_evt[EVT_REJECT]`` in cycle ``T0+18`` is
-high when any slot of the block that left mk_ingest in ``T0`` was rejected.
-The other event bits are low.
+A rejected slot never updates. Invalid and over-range rejections are counted
+in every mode and also while the estimator is held.
 
 7.2 Clamp
 ---------
@@ -422,36 +536,306 @@ The clamp is part of the write-back in mk_nlms (section 4.3). A write-back
 outside the ranges of ``mk_defs.vh`` cannot occur, and the bound checker of
 mk_nlms asserts it.
 
-7.3 Rules not built
--------------------
+7.3 Residual test
+-----------------
 
-The following guard functions are specified but not built. Their event bits,
-``guard_acquire``, ``inc_rej_outlier``, ``inc_freeze`` and ``inc_oob`` are
-driven low, and their registers are stored and read back only.
+A slot is tested in its cycle ``c = T0+14`` when it started an update in
+``T0+9`` (section 5.2) and ``est_load`` was low in every cycle from ``T0-13``
+to ``T0+14``. Up to three slots are tested in a cycle, and they belong to
+different sub-ADCs. For a tested slot with saturated error ``ed`` (section
+4.3, 24 bits, LSB 2^-22) the guard forms::
 
-* Outlier test. An accepted slot whose ``|e|`` (cycle ``T0+13``) exceeds
-  ``OUTLIER_MULT`` times the running mean ``|e|`` of accepted slots, and at
-  least ``OUTLIER_FLOOR``, is rejected at write-back and counted in
-  ``CNT_REJ_OUTLIER``. The write enable of section 4.3 is the hook.
-* Acquisition. The guard enters acquisition after reset, a model change, a
-  reference change and every return to auto. In acquisition only
-  ``OUTLIER_CEIL`` applies and the watchdog is disarmed, until the running
-  residual falls below ``ACQ_EXIT``. ``REJECT_RESTART`` consecutive outlier
-  rejections on one sub-ADC return the guard to acquisition, so a real
-  parameter step after convergence cannot lock the estimator out. Invalid and
-  over-range rejections neither count towards this nor reset the count.
-  ``EVT_ACQUIRE`` and ``guard_acquire`` report the state.
-* Out-of-band monitor. The power of the high-pass filter ``LPF_W`` applied to
-  one lane a block of ``oob_data`` is compared with ``OOB_THRESH``. Above it,
-  ``EVT_OOB`` is set and ``inc_oob`` pulses. It never gates updates.
-* Watchdog. The running residual power is compared with ``WDOG_MULT`` times
-  its own running floor over ``WDOG_WINDOW``. On divergence the estimator is
-  loaded through the manual-load path of section 5.3 with the raw snapshot
-  (before mean removal) of the last good bank, ``mu`` is halved and recovers
-  one step per clean window, ``inc_freeze`` pulses and ``EVT_ROLLBACK`` is
-  set while the rollback runs. The cancel rule of section 5.3 removes every
-  update in flight. A bank becomes good after one clean window under it, and
-  a model change invalidates it.
+   ae       = |ed|                                   unsigned, at most 2^23
+   ceil_out = CEIL != 0 and ae > CEIL
+   rel_out  = not acq and MULT != 0 and ae > thr and ae > FLOOR
+   outlier  = ceil_out or rel_out
+
+``CEIL``, ``FLOOR`` and ``MULT`` are ``OUTLIER_CEIL[23:0]``,
+``OUTLIER_FLOOR[23:0]`` and ``OUTLIER_MULT[7:0]``, ``acq`` is the
+acquisition register of section 7.5 and ``thr`` the threshold register of
+section 7.4, all in cycle ``c``. In acquisition only the ceiling applies.
+
+An outlier is rejected. Its write enable is low in ``T0+15``, so it writes
+nothing, is not counted in ``CNT_UPDATE`` or ``CNT_CLAMP``, and its
+``phi2`` and ``phi3`` are not refreshed. Its busy bit is cleared in ``T0+15``
+as for any started update. A tested slot that is not an outlier is accepted,
+and writes back unless a load in ``T0+15`` cancels it (section 5.3).
+
+Outside acquisition every sub-ADC ``k`` has a consecutive-rejection count
+``run[k]`` (8 bits, 0 after reset). At the end of cycle ``c``, for each tested
+slot of sub-ADC ``k``::
+
+   run[k] = min(run[k] + 1, 255)     outlier and not acq
+   run[k] = 0                        accepted and not acq
+
+and ``run[k]`` is unchanged otherwise. Slots that are never tested (rejected
+at ``T0``, unused, held, skipped as busy or cancelled) neither count nor reset
+the count. With ``RR`` = ``REJECT_RESTART[7:0]``, a restart is requested in
+cycle ``c`` when ``RR != 0``, ``acq`` is 0 and some tested outlier of
+sub-ADC ``k`` has ``run[k] + 1 >= RR``. A restart is an entry condition of
+section 7.5.
+
+7.4 Running residual
+--------------------
+
+The running residual is a 30-bit unsigned register ``M``, which holds 64
+times the mean ``ae`` of accepted slots. The residual level is ``R = M >> 6``
+(24 bits, LSB 2^-22). ``M`` is ``M_INIT`` = 2^29 after reset. Let ``n`` be the
+number of slots accepted in cycle ``c-1`` and ``S`` the sum of their ``ae``.
+At the end of cycle ``c`` the first rule that applies sets ``M``::
+
+   M = M_INIT                       an entry condition holds in c (section 7.5)
+   M = F << 6                       the watchdog finds divergence in c (section 7.6)
+   M = M - n*(M >> 6) + S           otherwise
+
+``F`` is the watchdog floor of section 7.6. ``M`` never exceeds 2^29 + 63.
+The outlier threshold is a register written at the end of every cycle::
+
+   thr = (M * MULT) >> 10           28 bits, with M and MULT of that cycle
+
+so ``thr`` is ``OUTLIER_MULT/16`` times the mean, one cycle after ``M``.
+After reset ``thr`` is 0.
+
+7.5 Acquisition
+---------------
+
+The acquisition register ``acq`` is 1 after reset. An entry condition holds
+in cycle ``c >= 1`` when any of the following holds.
+
+* Model change. ``cfg_model`` differs from its value in ``c-1``.
+* Reference change. ``cfg_ref_freq``, ``cfg_ref_amp``, ``cfg_trim_phase`` or
+  ``cfg_trim_amp`` differs from its value in ``c-1``.
+* Return to auto. ``cfg_mode`` is auto and was not auto in ``c-1``.
+* Restart. A restart is requested in ``c`` (section 7.3).
+
+At the end of a cycle with an entry condition ``acq`` becomes 1, ``M``
+becomes ``M_INIT``, every ``run[k]`` and the step backoff ``B`` (section 7.6)
+become 0, and the watchdog is disarmed. In a cycle without one, ``acq``
+becomes 0 at the end of the cycle when it is 1 and ``R < ACQ_EXIT[23:0]``.
+``ACQ_EXIT`` = 0 therefore keeps the guard in acquisition.
+
+7.6 Divergence watchdog
+-----------------------
+
+The watchdog is armed in cycle ``c`` when ``acq`` is 0, ``cfg_mode`` is auto,
+no entry condition holds, ``WMULT`` = ``WDOG_MULT[7:0]`` is not 0 and ``WWIN``
+= ``WDOG_WINDOW[23:0]`` is not 0. It keeps a window count ``wcnt`` (24 bits),
+a first-cycle flag ``first``, the floor ``F`` (24 bits), the step backoff
+``B`` (3 bits) and two copies of the parameters of all sixteen sub-ADCs, the
+candidate and the last good copy, each with a valid bit. After reset ``wcnt``,
+``F``, ``B`` and both valid bits are 0 and ``first`` is 1.
+
+In a cycle in which the watchdog is not armed, ``wcnt`` becomes 0 and
+``first`` becomes 1. In an armed cycle with ``first`` = 1, the arming cycle,
+the watchdog copies the raw snapshot of the active bank (``bank_a_*`` when
+``bank_active`` is 0, ``bank_b_*`` otherwise) into the candidate and sets its
+valid bit, sets ``F = R``, and clears ``first``. ``wcnt`` stays 0. In every
+other armed cycle::
+
+   last = (wcnt >= WWIN - 1)
+   wcnt = last ? 0 : wcnt + 1
+
+so a window is ``WWIN`` consecutive armed cycles after the arming cycle, and a
+window lowered below the running count ends in the next armed cycle. In
+the last cycle of a window (``last`` = 1) the watchdog decides, unless that
+cycle is the cycle ``L`` of section 7.7 that follows a divergence, in which
+case the window ends without a decision and nothing else changes. The
+decision is::
+
+   div = (16*R > WMULT*F) and (R >= 64)
+
+``R`` and ``F`` are those of the cycle. The level of 64 (1.5e-5) keeps a
+floor near zero from turning noise into divergence. A window without divergence is clean,
+and at its end::
+
+   last good = candidate, with its valid bit
+   candidate = raw snapshot of the active bank in this cycle, valid
+   F         = R                       R <= F
+   F         = F + ((R - F) >> 3)      R > F
+   B         = B - 1                   B > 0
+
+A bank therefore becomes good when a clean window ends that it was active at
+the start of. ``F`` follows a falling residual at once and a rising one by an
+eighth a window, so slow drift moves the floor with it. At the end of a
+window with divergence::
+
+   candidate = last good, with its valid bit
+   M         = F << 6                  (section 7.4)
+   B         = min(B + 1, 7)
+
+and the rollback of section 7.7 follows. A model change clears both valid
+bits at the end of its cycle, so the last good copy never holds another
+model's parameters.
+
+The step backoff scales the step size. mk_farrow_est samples ``MU >> B`` in
+place of ``MU`` in cycle ``T0`` (section 4.2), with ``B`` of that cycle, so
+``mu`` halves at every divergence, down to ``MU/128``, and recovers one step
+at the end of every clean window.
+
+7.7 Rollback
+------------
+
+Let ``E`` be the last cycle of a window with divergence and ``L = E+1``. The
+rollback takes the following steps.
+
+.. list-table:: Rollback sequence
+   :header-rows: 1
+
+   * - Cycle
+     - Action
+   * - ``E``
+     - divergence found, ``M``, ``B`` and the candidate set at the end of the
+       cycle
+   * - ``L``
+     - ``inc_freeze`` high. When the last good copy is valid in ``E``,
+       ``est_load`` is high with the last good copy on ``est_load_alpha``,
+       ``est_load_beta`` and ``est_load_phi``, mk_pbank starts no commit in
+       ``L`` and requests one in ``L``, and ``EVT_ROLLBACK`` is set
+   * - ``L+1`` to ``L+17``
+     - ``phi2`` and ``phi3`` sweep of the load (section 5.3)
+   * - ``L`` to ``L+17``
+     - ``EVT_ROLLBACK`` high in ``guard_evt``
+
+The load replaces ``alpha``, ``beta`` and ``phi`` of every sub-ADC at the end
+of ``L`` exactly as a manual load (section 5.3). The last good copy holds the
+raw snapshot, taken before mean removal, so the estimator continues from the
+values it had itself estimated. Every slot with ``T0`` from ``L-15`` to
+``L+13`` is cancelled. This covers every write-back still in the loop
+(``T0+15`` from ``L`` to ``L+15``) and delays the next loop read of any
+sub-ADC to ``L+23`` or later, one loop depth after the sweep. A commit that is
+pending in ``L``, or requested by the rollback, starts in ``L+1`` or later and
+therefore snapshots the rolled-back state. A commit that started before ``L``
+completes with its own snapshot, and the commit requested in ``L`` follows it.
+When the last good copy is not valid in ``E`` no load takes place, and only
+``inc_freeze``, ``M`` and ``B`` act.
+
+mk_nlms implements the cancel of section 5.3 for slots in the loop with a
+3-bit load epoch. The epoch advances at the end of every cycle with
+``est_load`` high. A slot takes the epoch after its loop read in ``T0+9`` and
+is tested and written only while the epoch is unchanged and ``est_load`` is
+low. The behaviour is that of section 5.3.
+
+7.8 Out-of-band monitor
+-----------------------
+
+The monitor reads the compensated samples at the output of stage 6
+(``oob_data``, ``oob_tag``), where the reserved samples are rebuilt. Let the
+block on ``oob_data`` in cycle ``c`` be ``b``, and ``x_b[l]`` its lane ``l``
+(18 bits, LSB 2^-16). The monitor filters lane 8 of block ``b-3`` with the
+high-pass taps::
+
+   HPF[0] = 2^20 - LPF_W[0]
+   HPF[d] = -LPF_W[d]                  d = +-1 .. +-51
+
+``LPF_W`` is the low-pass table of the Coefficient Tables specification
+(20 fraction bits, 103 taps). With ``x(m)`` the sample at interleaved index
+``m`` and ``n = 16*(b-3) + 8``::
+
+   s  = sum_{d=-51..51} HPF[d] * x(n-d)       exact
+   hp = sat18(rnd(s, 20))                     LSB 2^-16
+   sq = (hp*hp) >> 4                          LSB 2^-28, at most 2^30
+
+The samples ``x(n-51)`` to ``x(n+51)`` lie in blocks ``b-6`` to ``b``, the
+blocks on ``oob_data`` in cycles ``c-6`` to ``c``. The window is valid when
+the tags of all seven have ``TAG_VALID`` set. The power ``P`` is a 32-bit
+unsigned register and the flag ``OOB`` a 1-bit register, both 0 after reset.
+At the end of cycle ``c+5``::
+
+   P   = P - (P >> 4) + (sq >> 4)      window of cycle c valid
+   P   = P                             otherwise
+   OOB = (OOB_THRESH != 0) and (P > OOB_THRESH)
+
+where the comparison uses the new ``P`` and ``OOB_THRESH`` of cycle ``c+5``.
+``P`` holds 2^28 times the power of the high-pass output, with a time
+constant of 16 blocks. The block ``b`` leaves mk_bweq in cycle ``c+6``, and
+mk_top sets ``EVT_OOB`` in its tag when ``OOB`` is 1 in that cycle. The beat
+of block ``b`` is therefore flagged by the power up to the window centred on
+block ``b-3``. ``inc_oob`` is high in every cycle in which ``OOB`` is 1 and
+was 0 in the cycle before, so ``CNT_OOB`` counts the events, not the beats.
+
+The high-pass response is below 2e-4 up to 0.8 pi and 0.36 at 0.85 pi, so a
+tone of amplitude ``A`` at 0.85 pi reads ``P`` near ``0.065 * A^2 * 2^28``.
+Uncorrected mismatch puts images out of band during acquisition, so the flag
+may be set then, and it never gates updates.
+
+7.9 Event flags
+---------------
+
+mk_guard presents ``guard_evt`` of the block that left mk_ingest in ``T0`` in
+cycle ``T0+18``, and mk_top merges it into that block's tag at the output of
+stage 1. The bits are listed below. ``EVT_OOB`` of ``guard_evt`` is 0,
+because the monitor flag joins the tag at the output of mk_bweq (section
+7.8).
+
+.. list-table:: guard_evt bits in cycle T0+18
+   :header-rows: 1
+
+   * - Bit
+     - High when
+   * - ``EVT_REJECT``
+     - a slot of the block was rejected for any of the three reasons of
+       section 7.1
+   * - ``EVT_ROLLBACK``
+     - ``T0+18`` lies in ``L`` to ``L+17`` of a rollback with a load
+   * - ``EVT_ACQUIRE``
+     - ``acq`` is 1 in ``T0+18``
+
+7.10 Settings for target 3
+--------------------------
+
+The guard is off with the reset values, apart from acquisition, which then
+never ends. The settings below are recommended for the robustness case of the
+requirements (1 % of reserved samples replaced by random full-scale codes,
+1,000-sample clipping bursts and a 5,000-sample tone of amplitude 0.1 at
+0.85 pi, Msigma 7, NLMS with ``MU`` 1.0). After convergence the 12-bit
+quantization keeps ``|e|`` below about 2^-12 (1,024 LSB), and the running
+residual ``R`` lies well below ``ACQ_EXIT``.
+
+.. list-table:: Recommended guard settings
+   :header-rows: 1
+
+   * - Register
+     - Value
+     - Meaning
+   * - ``GUARD_CTRL``
+     - 0x00000002
+     - over-range hold of two blocks
+   * - ``OUTLIER_MULT``
+     - 0x00000040
+     - reject above 4 times the mean ``|e|``
+   * - ``OUTLIER_FLOOR``
+     - 0x00000800
+     - and above 4.9e-4
+   * - ``OUTLIER_CEIL``
+     - 0x00100000
+     - reject above 0.25 at any time
+   * - ``ACQ_EXIT``
+     - 0x00000800
+     - acquisition ends below a mean ``|e|`` of 4.9e-4
+   * - ``OOB_THRESH``
+     - 0x00004E20
+     - flag above 7.5e-5 of full-scale power out of band
+   * - ``WDOG_MULT``
+     - 0x00000040
+     - divergence at 4 times the floor
+   * - ``WDOG_WINDOW``
+     - 0x00000400
+     - window of 1,024 clocks
+   * - ``REJECT_RESTART``
+     - 0x00000008
+     - eight consecutive outliers on one sub-ADC restart acquisition
+
+A replaced code is accepted only when it lies within about 4.9e-4 of the
+expected sample, and then moves a parameter by less than that. The 0.85 pi
+tone reads ``P`` near 175,000 against a threshold of 20,000.
+
+With these settings the residual test meets a fast divergence first. It
+rejects every error above four times the mean, which holds the parameters,
+and eight rejections in a row on one sub-ADC return the guard to
+acquisition, where the watchdog is disarmed. The watchdog catches a residual
+that grows within the bound of the residual test, by a factor of four over a
+window. A step size above 2 in acquisition, where only the ceiling applies,
+is caught by neither.
 
 8. Outputs
 ==========
@@ -489,10 +873,22 @@ below. mk_regs derives the interrupt events from nonzero increments.
      - ``CNT_CLAMP``
      - ``T0+16``
      - written updates that were clamped
-   * - ``inc_rej_outlier``, ``inc_freeze``, ``inc_oob``
-     - as named
-     - none
-     - not built, always zero
+   * - ``inc_rej_outlier``
+     - ``CNT_REJ_OUTLIER``
+     - ``T0+15``
+     - slots rejected as outliers (section 7.3)
+   * - ``inc_freeze``
+     - ``CNT_FREEZE``
+     - ``L``
+     - divergences found by the watchdog (section 7.7)
+   * - ``inc_oob``
+     - ``CNT_OOB``
+     - first cycle of ``OOB`` high
+     - out-of-band events (section 7.8)
+   * - ``inc_acquire``
+     - none, ``IRQ_STATUS.ACQUIRE``
+     - ``c+1``
+     - entry conditions in cycle ``c >= 1`` (section 7.5)
 
 8.2 Status and state
 --------------------
@@ -501,7 +897,29 @@ below. mk_regs derives the interrupt events from nonzero increments.
 sixteen sub-ADCs directly, so a write at the end of cycle ``t`` shows in cycle
 ``t+1``. ``est_busy`` (``STATUS`` bit 2) is high in every cycle in which a
 slot would be held by a pass (section 3.2) and in cycles ``L+1`` to ``L+17``
-of a load sweep. ``guard_acquire`` is low.
+of a load sweep. The guard state is read in ``STATUS`` and in three read-only
+registers of the Interface Specification, section 6.2, each showing its
+register in the cycle of the read, as listed below.
+
+.. list-table:: Guard state readback
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``STATUS`` bit 3 (``guard_acquire``)
+     - ``acq``
+   * - ``STATUS`` bit 6
+     - valid bit of the last good copy
+   * - ``STATUS`` bits 9:7
+     - step backoff ``B``
+   * - ``STATUS`` bit 10
+     - out-of-band flag ``OOB``
+   * - ``RESIDUAL``
+     - ``R = M >> 6``
+   * - ``RESIDUAL_FLOOR``
+     - watchdog floor ``F``
+   * - ``OOB_POWER``
+     - out-of-band power ``P``
 
 9. Internal Connections
 =======================
@@ -560,8 +978,51 @@ layout of the Datapath and Unit Contract, section 6.
      - 1
      - any
      - a pass holds slots, merged into ``est_busy``
+   * - ``nl_test``
+     - mk_nlms
+     - mk_guard
+     - 3
+     - ``T0+14``
+     - slot tested (section 7.3)
+   * - ``nl_test_lane``, ``nl_test_error``
+     - mk_nlms
+     - mk_guard
+     - 12, 72
+     - ``T0+14``
+     - sub-ADC and ``ed`` of each tested slot
+   * - ``gd_outlier``
+     - mk_guard
+     - mk_nlms
+     - 3
+     - ``T0+15``
+     - slot rejected as outlier, write enable held low
+   * - ``gd_mu_shift``
+     - mk_guard
+     - mk_top
+     - 3
+     - any
+     - step backoff ``B``, shifts ``MU`` ahead of mk_farrow_est
+   * - ``gd_rollback``, ``gd_rollback_alpha`` .. ``gd_rollback_phi``
+     - mk_guard
+     - mk_pbank
+     - 1, 16x24 each
+     - ``L``
+     - rollback load and the last good copy
+   * - ``bank_active``, ``bank_a_alpha`` .. ``bank_b_phi``
+     - mk_pbank
+     - mk_guard
+     - 1, 16x24 each
+     - any
+     - raw snapshots for the candidate copy
+   * - ``gd_oob``
+     - mk_guard
+     - mk_top
+     - 1
+     - any
+     - ``OOB``, merged into the tag at the output of mk_bweq
 
-Every ``fe_*`` signal except ``fe_busy`` is a register output. mk_nlms
+Every ``fe_*``, ``nl_*`` and ``gd_*`` signal except ``fe_busy`` is a register
+output. mk_nlms
 performs the normalization read in ``T0+4`` with ``fe_read_lane``, so the read
 and ``u_l`` meet in ``T0+5``.
 
@@ -577,6 +1038,21 @@ With it, the ``mk_nlms.nlms`` run of ``make test`` brings a timing-model plant
 with every parameter in [-0.1, 0.1] to a parameter mean-square error of
 2.2e-8 within 20,000 samples of the end of the first pass.
 
+A sub-ADC is updated once every ``16*Msigma`` samples, so the number of
+samples needed for a given error grows in proportion to Msigma, and the
+20,000-sample figure of the convergence target holds only at Msigma 7. The
+bandwidth model converges more slowly than the timing model at the same
+Msigma, because its ``|G_1|`` is smaller at the reference frequency. For LMS
+(``CTRL.EST_LMS`` 1), ``MU`` = 0x8000 (0.5) is the recommended step size.
+
+The responses ``G_l`` meet the bound of section 3.3 at every ``F``, so any
+``REF_FREQ`` can be used. The slot phase of section 4.1 is still rounded to
+the table grid of 1/4096 turn. When ``F`` or ``TRIM_PHASE`` is not a multiple
+of 2^20, ``u_l`` therefore carries a phase error of up to ``pi/4096`` rad,
+which is the residual of the slot phase. It changes from one update of a
+sub-ADC to the next when ``16*Msigma*F`` is not a multiple of 2^20, and it is
+the same for every slot when only ``TRIM_PHASE`` is off the grid.
+
 11. Implementation Results
 ==========================
 
@@ -584,20 +1060,22 @@ Each unit is synthesized alone by the stock OpenROAD flow for ASAP7 from
 ``syn/config.mk``, and its netlist is timed by OpenSTA with ``syn/sta.tcl`` and
 ``syn/constraint.sdc`` at the slow (WC) corner with the 1875 ps clock. The
 mk_nlms run contains mk_nlms_norm, mk_nlms_loop and mk_recip, and the
-mk_farrow_est run contains mk_cos_lookup. The commands are the following, with
-``UNIT`` the module name and ``LIBS`` the list that the same flow command
-prints for ``print-LIB_FILES``::
+mk_farrow_est run contains mk_cos_lookup. The figures below were taken
+with the flow command itself, with ``UNIT`` the module name,
+``FILES`` a file list holding the sources named above, and ``LIBS`` the list
+that the same flow command prints for ``print-WC_LIB_FILES``::
 
    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
-        WORK_HOME=$PWD/build/caltiming/UNIT DESIGN_NAME=UNIT \
-        SYN_FILE_LIST=rtl/mk_top.f SYNTH_MEMORY_MAX_BITS=40000 synth
-   NETLIST=build/caltiming/UNIT/results/asap7/UNIT/base/1_2_yosys.v \
+        WORK_HOME=$PWD/build/syn/UNIT DESIGN_NAME=UNIT \
+        SYN_FILE_LIST=FILES SYNTH_MEMORY_MAX_BITS=40000 synth
+   NETLIST=build/syn/UNIT/results/asap7/UNIT/base/1_2_yosys.v \
         TOP=UNIT LIB_FILES="$LIBS" SDC_FILE=syn/constraint.sdc \
-        REPORT=build/caltiming/UNIT.txt sta -no_init -no_splash -exit syn/sta.tcl
+        CORNER=WC CHECK=setup REPORT=build/syn/UNIT.txt \
+        sta -no_init -no_splash -exit syn/sta.tcl
 
 The memory limit is raised because the flow counts the quarter-wave cosine
-table of mk_cos_lookup (2048 x 17 bits) as a memory, although it is mapped to
-gates. The results are listed below. A negative slack is a timing failure.
+table of mk_cos_lookup as a memory, although it is mapped to gates. The
+results are listed below. A negative slack is a timing failure.
 
 .. list-table:: Synthesis results at the slow corner, 1875 ps
    :header-rows: 1
@@ -606,28 +1084,35 @@ gates. The results are listed below. A negative slack is a timing failure.
      - Cells
      - Worst slack
      - Worst path
-     - Command
    * - mk_guard
      - 1,025
      - +748.1 ps
      - ``cfg_guard_ctrl[0]`` to ``reject_line_reg[0]``
-     - above, ``UNIT`` = ``mk_guard``
    * - mk_farrow_est
-     - 117,140
-     - -108.7 ps
-     - ``g_slot[2].ac_reg[3]`` to ``g_slot[2].re_product_reg[1][43]``
-     - above, ``UNIT`` = ``mk_farrow_est``
+     - 123,955
+     - +2.5 ps
+     - ``run_d_reg`` to ``pass_sin_reg[40]``
    * - mk_nlms
      - 228,809
      - -682.5 ps
      - ``fe_slot_u[119]`` to ``g_slot[1].u_norm.a1_1_reg[41]``
-     - above, ``UNIT`` = ``mk_nlms``
 
-mk_farrow_est and mk_nlms miss the 1875 ps clock. The worst paths of mk_nlms
-start at ``fe_slot_u``, which the SDC gives an input delay of 30 % of the
-period, although it is a register output of mk_farrow_est (section 9). The
-worst register-to-register path of mk_nlms, from
-``g_slot[1].u_norm.b2_1_reg[4]`` to ``g_slot[1].u_norm.slope_2_reg[23]``, has a
-slack of -240.6 ps. In the failing paths the carry-propagate add after a
-multiply or a sum is mapped as a chain of majority cells, which sets most of
-the delay.
+The mk_guard row was measured before the residual test, acquisition,
+watchdog and out-of-band monitor were added (``mk_guard_resid``,
+``mk_guard_wdog``, ``mk_guard_oob``), and it has not been run again since.
+In mk_farrow_est the products ``G_l*ac`` and ``G_l*as`` are split at bit 11
+of ``ac`` and ``as`` into two products of at most 22 x 12 bits, which are
+added in the rounding of ``u_l``, and no endpoint fails. Its worst path runs
+from the pass control through the operand select of the shared multipliers of
+slot 0. The netlist also meets hold at the fast (BC) corner, with a worst
+slack of +36.7 ps.
+
+mk_nlms misses the 1875 ps clock. Its row was measured with an input delay of
+30 % of the period on ``fe_slot_u``. The worst register-to-register path of
+mk_nlms, from ``g_slot[1].u_norm.b2_1_reg[4]`` to
+``g_slot[1].u_norm.slope_2_reg[23]``, has a slack of -240.6 ps. A variant of
+mk_nlms_norm that summed the three products of ``P'`` and of ``dP'`` with the
+rounding constant in one adder tree in ``T0+5`` was synthesized by the
+commands above with the SDC of 10 % on ``fe_slot_u`` (229,252 cells). It
+reached -548.8 ps from ``fe_slot_u`` to that tree and -390.0 ps at
+``m_norm_beta``, which is unchanged logic, so it was not kept.

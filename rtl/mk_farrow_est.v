@@ -43,12 +43,23 @@ module mk_farrow_est (
   localparam integer ORDERS = 4;
   localparam integer MUL_W = 24;  // shared multiplier operand
   localparam integer MUL_P_W = MUL_W + COS_W;
+  localparam integer AC_LOW_W = 11;  // unsigned low part of ac and as
+  localparam integer AC_HIGH_W = AC_W - AC_LOW_W;
+  localparam integer GP_LOW_W = GE_W + AC_LOW_W + 1;
+  localparam integer GP_HIGH_W = GE_W + AC_HIGH_W;
   localparam integer GP_W = GE_W + AC_W;
+  localparam integer RESIDUAL_W = 20;  // phase below the table step
+  localparam integer ANGLE_W = 15;  // residual angle, LSB 2^-24 rad
+  localparam integer ANGLE_P_W = RESIDUAL_W + 16;
+  localparam integer CORR_P_W = COS_W + ANGLE_W;
+  localparam signed [16:0] ANGLE_SCALE = 17'sd25736;  // round(pi * 2^13)
+  localparam signed [ANGLE_P_W-1:0] ANGLE_HALF = 36'sd524288;
+  localparam signed [CORR_P_W-1:0] CORR_HALF = 33'sd8388608;
   localparam integer ACC_W = 56;
   localparam integer ACC_LOW_W = 28;
   localparam integer ACC_HIGH_W = ACC_W - ACC_LOW_W;
   localparam signed [MUL_P_W-1:0] SCALE_HALF = 42'sd4096;
-  localparam signed [GP_W:0] TERM_HALF = 46'sd131072;
+  localparam signed [GP_W+1:0] TERM_HALF = 47'sd131072;
   localparam signed [ACC_W-1:0] RESPONSE_HALF = 56'sd262144;
 
   // ---------------------------------------------------------------------------
@@ -139,16 +150,43 @@ module mk_farrow_est (
     end
   endfunction
 
-  function automatic signed [U_W-1:0] term_round;
-    input signed [GP_W-1:0] real_part;
-    input signed [GP_W-1:0] imag_part;
-    reg signed [GP_W:0] sum;
+  function automatic signed [ANGLE_W-1:0] angle_round;
+    input signed [RESIDUAL_W-1:0] residual;
+    reg signed [ANGLE_P_W-1:0] sum;
     begin
-      sum = real_part - imag_part + TERM_HALF;
-      if (sum[GP_W:U_W+17] == {GP_W - U_W - 16{sum[GP_W]}}) begin
+      sum = residual * ANGLE_SCALE + ANGLE_HALF;
+      angle_round = sum[ANGLE_W+19:20];
+    end
+  endfunction
+
+  function automatic signed [COS_W-1:0] corr_round;
+    input signed [CORR_P_W-1:0] product;
+    reg signed [CORR_P_W-1:0] sum;
+    begin
+      sum = product + CORR_HALF;
+      corr_round = {{COS_W - 9{sum[CORR_P_W-1]}}, sum[CORR_P_W-1:24]};
+    end
+  endfunction
+
+  // The high part carries the sign of ac or as, the low part is unsigned.
+  function automatic signed [U_W-1:0] term_round;
+    input signed [GP_HIGH_W-1:0] real_high;
+    input signed [GP_LOW_W-1:0] real_low;
+    input signed [GP_HIGH_W-1:0] imag_high;
+    input signed [GP_LOW_W-1:0] imag_low;
+    reg signed [GP_W+1:0] high;
+    reg signed [GP_W+1:0] low;
+    reg signed [GP_W+1:0] sum;
+    begin
+      high = {{GP_W + 2 - GP_HIGH_W{real_high[GP_HIGH_W-1]}}, real_high} -
+          {{GP_W + 2 - GP_HIGH_W{imag_high[GP_HIGH_W-1]}}, imag_high};
+      low = {{GP_W + 2 - GP_LOW_W{real_low[GP_LOW_W-1]}}, real_low} -
+          {{GP_W + 2 - GP_LOW_W{imag_low[GP_LOW_W-1]}}, imag_low};
+      sum = (high <<< AC_LOW_W) + low + TERM_HALF;
+      if (sum[GP_W+1:U_W+17] == {GP_W - U_W - 15{sum[GP_W+1]}}) begin
         term_round = sum[U_W+17:18];
       end else begin
-        term_round = {sum[GP_W], {U_W - 1{~sum[GP_W]}}};
+        term_round = {sum[GP_W+1], {U_W - 1{~sum[GP_W+1]}}};
       end
     end
   endfunction
@@ -202,8 +240,9 @@ module mk_farrow_est (
   // Pass sweep
   // ---------------------------------------------------------------------------
   // Stage a steps the phase -d*F, stage b looks up cos and sin in slot 0's
-  // table, stage c multiplies in slot 0's front multipliers, stage d
-  // accumulates, stage e resolves the accumulator carry and stage f writes G_l.
+  // table and scales the residual angle, stage c adds the first-order
+  // correction, stage d multiplies in slot 0's front multipliers, stage e
+  // accumulates, stage f resolves the accumulator carry and stage g writes G_l.
   reg run_a_reg;
   reg [ORDER_IDX_W-1:0] order_a_reg;
   reg [TAP_IDX_W-1:0] tap_a_reg;
@@ -240,19 +279,32 @@ module mk_farrow_est (
   reg run_c_reg;
   reg run_d_reg;
   reg run_e_reg;
+  reg run_f_reg;
   reg [ORDER_IDX_W-1:0] order_b_reg;
   reg [ORDER_IDX_W-1:0] order_c_reg;
   reg [ORDER_IDX_W-1:0] order_d_reg;
   reg [ORDER_IDX_W-1:0] order_e_reg;
+  reg [ORDER_IDX_W-1:0] order_f_reg;
   reg [TAP_IDX_W-1:0] tap_b_reg;
   reg first_c_reg;
   reg first_d_reg;
+  reg first_e_reg;
   reg last_c_reg;
   reg last_d_reg;
   reg last_e_reg;
+  reg last_f_reg;
   reg [COS_IDX_W-1:0] index_b_reg;
-  wire [COS_IDX_W-1:0] pass_index = phase_index(phase_a_reg);
+  reg signed [RESIDUAL_W-1:0] residual_b_reg;
+  reg signed [ANGLE_W-1:0] angle_c_reg;
   reg signed [COEF_W-1:0] coef_c_reg;
+  reg signed [COEF_W-1:0] coef_d_reg;
+  reg signed [COS_W-1:0] pass_cos_d_reg;
+  reg signed [COS_W-1:0] pass_sin_d_reg;
+  wire [COS_IDX_W-1:0] pass_index = phase_index(phase_a_reg);
+  wire signed [COS_W-1:0] table_cos;
+  wire signed [COS_W-1:0] table_sin;
+  wire signed [CORR_P_W-1:0] cos_corr_product = table_sin * angle_c_reg;
+  wire signed [CORR_P_W-1:0] sin_corr_product = table_cos * angle_c_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -260,27 +312,37 @@ module mk_farrow_est (
       run_c_reg <= 1'b0;
       run_d_reg <= 1'b0;
       run_e_reg <= 1'b0;
+      run_f_reg <= 1'b0;
     end else begin
       run_b_reg <= run_a_reg & ~pass_start;
       run_c_reg <= run_b_reg;
       run_d_reg <= run_c_reg;
       run_e_reg <= run_d_reg;
+      run_f_reg <= run_e_reg;
     end
   end
 
   always @(posedge clk) begin
-    order_b_reg <= order_a_reg;
-    tap_b_reg   <= tap_a_reg;
-    index_b_reg <= pass_index;
-    order_c_reg <= order_b_reg;
-    first_c_reg <= (tap_b_reg == {TAP_IDX_W{1'b0}});
-    last_c_reg  <= (tap_b_reg == LAST_TAP);
-    coef_c_reg  <= tap_value(cap_model_reg, order_b_reg, tap_b_reg);
-    order_d_reg <= order_c_reg;
-    first_d_reg <= first_c_reg;
-    last_d_reg  <= last_c_reg;
-    order_e_reg <= order_d_reg;
-    last_e_reg  <= last_d_reg;
+    order_b_reg    <= order_a_reg;
+    tap_b_reg      <= tap_a_reg;
+    index_b_reg    <= pass_index;
+    residual_b_reg <= phase_a_reg[RESIDUAL_W-1:0];
+    order_c_reg    <= order_b_reg;
+    first_c_reg    <= (tap_b_reg == {TAP_IDX_W{1'b0}});
+    last_c_reg     <= (tap_b_reg == LAST_TAP);
+    coef_c_reg     <= tap_value(cap_model_reg, order_b_reg, tap_b_reg);
+    angle_c_reg    <= angle_round(residual_b_reg);
+    order_d_reg    <= order_c_reg;
+    first_d_reg    <= first_c_reg;
+    last_d_reg     <= last_c_reg;
+    coef_d_reg     <= coef_c_reg;
+    pass_cos_d_reg <= table_cos - corr_round(cos_corr_product);
+    pass_sin_d_reg <= table_sin + corr_round(sin_corr_product);
+    order_e_reg    <= order_d_reg;
+    first_e_reg    <= first_d_reg;
+    last_e_reg     <= last_d_reg;
+    order_f_reg    <= order_e_reg;
+    last_f_reg     <= last_e_reg;
   end
 
   // ---------------------------------------------------------------------------
@@ -345,14 +407,22 @@ module mk_farrow_est (
       reg [COS_IDX_W-1:0] index_1_reg;
       reg signed [AC_W-1:0] ac_reg;
       reg signed [AC_W-1:0] as_reg;
-      reg signed [GP_W-1:0] re_product_reg[0:ORDERS-1];
-      reg signed [GP_W-1:0] im_product_reg[0:ORDERS-1];
+      reg signed [GP_HIGH_W-1:0] re_high_reg[0:ORDERS-1];
+      reg signed [GP_LOW_W-1:0] re_low_reg[0:ORDERS-1];
+      reg signed [GP_HIGH_W-1:0] im_high_reg[0:ORDERS-1];
+      reg signed [GP_LOW_W-1:0] im_low_reg[0:ORDERS-1];
+      wire signed [AC_HIGH_W-1:0] ac_high = ac_reg[AC_W-1:AC_LOW_W];
+      wire signed [AC_HIGH_W-1:0] as_high = as_reg[AC_W-1:AC_LOW_W];
+      wire signed [AC_LOW_W:0] ac_low = {1'b0, ac_reg[AC_LOW_W-1:0]};
+      wire signed [AC_LOW_W:0] as_low = {1'b0, as_reg[AC_LOW_W-1:0]};
       reg [ORDERS*U_W-1:0] u_reg;
       wire [COS_IDX_W-1:0] slot_index = phase_index(res_slot_phase[slot*PHASE_W+:PHASE_W]);
       wire [COS_IDX_W-1:0] lookup_index;
       wire signed [COS_W-1:0] cos_value;
       wire signed [COS_W-1:0] sin_value;
       wire signed [MUL_W-1:0] front_operand;
+      wire signed [COS_W-1:0] cos_operand;
+      wire signed [COS_W-1:0] sin_operand;
       wire signed [MUL_P_W-1:0] cos_product;
       wire signed [MUL_P_W-1:0] sin_product;
       integer order;
@@ -373,10 +443,16 @@ module mk_farrow_est (
       // cos and sin, shared with the pass in slot 0
       if (slot == 0) begin : g_shared
         assign lookup_index = run_b_reg ? index_b_reg : index_1_reg;
-        assign front_operand = run_c_reg ? coef_c_reg : $signed({{MUL_W - AMP_W{1'b0}}, amp_2_reg});
+        assign front_operand = run_d_reg ? coef_d_reg : $signed({{MUL_W - AMP_W{1'b0}}, amp_2_reg});
+        assign cos_operand = run_d_reg ? pass_cos_d_reg : cos_value;
+        assign sin_operand = run_d_reg ? pass_sin_d_reg : sin_value;
+        assign table_cos = cos_value;
+        assign table_sin = sin_value;
       end else begin : g_own
         assign lookup_index  = index_1_reg;
         assign front_operand = $signed({{MUL_W - AMP_W{1'b0}}, amp_2_reg});
+        assign cos_operand   = cos_value;
+        assign sin_operand   = sin_value;
       end
 
       mk_cos_lookup u_cos_lookup (
@@ -387,27 +463,33 @@ module mk_farrow_est (
       );
 
       // A*cos and A*sin
-      assign cos_product = front_operand * cos_value;
-      assign sin_product = front_operand * sin_value;
+      assign cos_product = front_operand * cos_operand;
+      assign sin_product = front_operand * sin_operand;
 
       always @(posedge clk) begin
         ac_reg <= scale_round(cos_product);
         as_reg <= scale_round(sin_product);
       end
 
-      // G_l products
+      // G_l products, split at bit 11 of ac and as
       always @(posedge clk) begin
         for (order = 0; order < ORDERS; order = order + 1) begin
-          re_product_reg[order] <= g_re_reg[order] * ac_reg;
-          im_product_reg[order] <= g_im_reg[order] * as_reg;
+          re_high_reg[order] <= g_re_reg[order] * ac_high;
+          re_low_reg[order]  <= g_re_reg[order] * ac_low;
+          im_high_reg[order] <= g_im_reg[order] * as_high;
+          im_low_reg[order]  <= g_im_reg[order] * as_low;
         end
       end
 
       // Reference terms u_l
       always @(posedge clk) begin
         for (term_order = 0; term_order < ORDERS; term_order = term_order + 1) begin
-          u_reg[term_order*U_W+:U_W] <=
-              term_round(re_product_reg[term_order], im_product_reg[term_order]);
+          u_reg[term_order*U_W+:U_W] <= term_round(
+              re_high_reg[term_order],
+              re_low_reg[term_order],
+              im_high_reg[term_order],
+              im_low_reg[term_order]
+          );
         end
       end
 
@@ -427,7 +509,7 @@ module mk_farrow_est (
   // Pass accumulation
   // ---------------------------------------------------------------------------
   // The accumulator is kept as two halves and the carry between them, so each
-  // clock holds a 28-bit add. The carry is folded in at stage e.
+  // clock holds a 28-bit add. The carry is folded in at stage f.
   reg signed [MUL_P_W-1:0] pass_cos_reg;
   reg signed [MUL_P_W-1:0] pass_sin_reg;
   reg [ACC_LOW_W-1:0] acc_re_low_reg;
@@ -447,8 +529,8 @@ module mk_farrow_est (
   always @(posedge clk) begin
     pass_cos_reg <= pass_cos_product;
     pass_sin_reg <= pass_sin_product;
-    if (run_d_reg) begin
-      if (first_d_reg) begin
+    if (run_e_reg) begin
+      if (first_e_reg) begin
         acc_re_low_reg   <= pass_cos_wide[ACC_LOW_W-1:0];
         acc_im_low_reg   <= pass_sin_wide[ACC_LOW_W-1:0];
         acc_re_high_reg  <= pass_cos_wide[ACC_W-1:ACC_LOW_W];
@@ -468,35 +550,36 @@ module mk_farrow_est (
     end
   end
 
-  reg run_f_reg;
-  reg last_f_reg;
-  reg unit_f_reg;
-  reg [ORDER_IDX_W-1:0] order_f_reg;
+  reg run_g_reg;
+  reg last_g_reg;
+  reg unit_g_reg;
+  reg [ORDER_IDX_W-1:0] order_g_reg;
+  wire g_write = run_g_reg & last_g_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_f_reg <= 1'b0;
+      run_g_reg <= 1'b0;
     end else begin
-      run_f_reg <= run_e_reg;
+      run_g_reg <= run_f_reg;
     end
   end
 
   always @(posedge clk) begin
-    last_f_reg  <= last_e_reg;
-    unit_f_reg  <= !cap_model_reg && (order_e_reg == {ORDER_IDX_W{1'b0}});
-    order_f_reg <= order_e_reg;
+    last_g_reg  <= last_f_reg;
+    unit_g_reg  <= !cap_model_reg && (order_f_reg == {ORDER_IDX_W{1'b0}});
+    order_g_reg <= order_f_reg;
     acc_re_reg  <= {acc_re_high_reg + {{ACC_HIGH_W - 1{1'b0}}, acc_re_carry_reg}, acc_re_low_reg};
     acc_im_reg  <= {acc_im_high_reg + {{ACC_HIGH_W - 1{1'b0}}, acc_im_carry_reg}, acc_im_low_reg};
   end
 
   always @(posedge clk) begin
-    if (run_f_reg && last_f_reg) begin
-      if (unit_f_reg) begin
-        g_re_reg[order_f_reg] <= $signed({{GE_W - GE_FRAC - 1{1'b0}}, 1'b1, {GE_FRAC{1'b0}}});
-        g_im_reg[order_f_reg] <= {GE_W{1'b0}};
+    if (g_write) begin
+      if (unit_g_reg) begin
+        g_re_reg[order_g_reg] <= $signed({{GE_W - GE_FRAC - 1{1'b0}}, 1'b1, {GE_FRAC{1'b0}}});
+        g_im_reg[order_g_reg] <= {GE_W{1'b0}};
       end else begin
-        g_re_reg[order_f_reg] <= response_word(acc_re_reg);
-        g_im_reg[order_f_reg] <= response_word(acc_im_reg);
+        g_re_reg[order_g_reg] <= response_word(acc_re_reg);
+        g_im_reg[order_g_reg] <= response_word(acc_im_reg);
       end
     end
   end

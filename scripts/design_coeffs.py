@@ -58,7 +58,7 @@ BOUNDS = {
     "lpf_q": 1.0e-3,     # |Q(w) - 1|, rebuild error of a reserved sample
     "lpf_w": 3.0e-4,     # |W(w) - 1|
     "lpf_stop": 2.5e-3,  # |W(w)| for 0.9pi <= |w| <= pi
-    "bweq": 2.5e-3,      # |E(w) F(w,0) - 1|
+    "bweq": 1.5e-3,      # |E(w) F(w,0) - 1|
     "est_ref": 1.0e-4,   # |G_l(w) - F(w,0) C_l(w)| / |F(w,0)|, l = 0..3
     "est_c0": 2.5e-4,    # the same over |w| <= 0.8pi, l = 0
     "est_cl": 2.5e-3,    # the same over |w| <= 0.8pi, l = 1..3
@@ -319,8 +319,14 @@ def fir_system(target, half):
 
 
 def design_bweq(levels, quantized):
+    """Complex minimax fit of 1/F(w,0), solved on its projections.
+
+    A least-squares fit peaks at 0.8pi and loses a further 2 dB of SNDR to
+    four-digit quantization, so the equalizer is fitted and quantized minimax.
+    """
     matrix, target = fir_system(lambda w: 1.0 / bandwidth_response(w, 0.0), EQ_HALF)
-    return fit(levels, matrix, target, "ls", quantized)
+    rows, values = projections(matrix, target)
+    return fit(levels, rows, values, "minimax", quantized)
 
 
 # -----------------------------------------------------------------------------
@@ -422,6 +428,77 @@ SOPOT_TABLES = TABLE_ORDER[:9]
 
 def cos_quarter():
     return [int(round(COS_AMP * np.cos(np.pi / 2 * i / 1024))) for i in range(1025)]
+
+
+# -----------------------------------------------------------------------------
+# Serial pass of mk_farrow_est
+# -----------------------------------------------------------------------------
+# Each tap phase is the table entry at the nearest 1/4096 turn plus the
+# first-order term of the residual angle. PASS_TAP_BOUND is in table codes.
+PASS_PI = 25736
+PASS_W_MAX = 12868
+PASS_TAP_BOUND = 1.42
+PASS_TABLES = ["VDF_T_C1", "VDF_T_C2", "VDF_T_C3",
+               "EST_B_C0", "EST_B_C1", "EST_B_C2", "EST_B_C3"]
+PASS_RANDOM = 20000
+
+
+def round_shift(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def table_cos(cos_values, index):
+    quarter = np.array(cos_values, dtype=np.int64)
+    turn, rest = index >> 10, index & 1023
+    return np.select([turn == 0, turn == 1, turn == 2],
+                     [quarter[rest], -quarter[1024 - rest], -quarter[rest]],
+                     quarter[1024 - rest])
+
+
+def pass_cos_sin(cos_values, index, angle):
+    cos = table_cos(cos_values, index)
+    sin = table_cos(cos_values, (index - 1024) % 4096)
+    return (cos - round_shift(sin * angle, 24), sin + round_shift(cos * angle, 24))
+
+
+def pass_tap_error(cos_values):
+    """Largest |cf + j sf - 131071 exp(j theta)| in codes over every index and w."""
+    index = np.arange(4096)[:, None]
+    # rounding of w and the constant, at most 0.5 + 2^19 * |PASS_PI - pi 2^13| / 2^20
+    angle_error = COS_AMP * (0.5 + 2 ** 19 * abs(PASS_PI - np.pi * 2 ** 13) / 2 ** 20) / 2 ** 24
+    worst, largest = 0.0, 0
+    for angle in np.array_split(np.arange(-PASS_W_MAX, PASS_W_MAX + 1), 64):
+        cos, sin = pass_cos_sin(cos_values, index, angle[None, :])
+        theta = np.pi * index / 2048 + angle[None, :] / 2.0 ** 24
+        worst = max(worst, np.max(np.abs(cos + 1j * sin - COS_AMP * np.exp(1j * theta))))
+        largest = max(largest, np.max(np.abs(cos)), np.max(np.abs(sin)))
+    return worst + angle_error, largest
+
+
+def pass_response_errors(tables, cos_values):
+    """Largest |G_pass - (131071/131072) G_l| of each pass subfilter, and its bound."""
+    band = np.arange(0x32000000, 0x36000001, 1 << 12, dtype=np.int64)
+    spread = np.random.default_rng(1).integers(0, 1 << 32, PASS_RANDOM, dtype=np.int64)
+    freq = np.concatenate([band, spread])
+    result = {}
+    for name in PASS_TABLES:
+        taps = np.array(tables[name], dtype=np.int64)
+        d = np.arange(len(taps)) - len(taps) // 2
+        worst = 0.0
+        for part in np.array_split(freq, 32):
+            phase = (-d[None, :] * part[:, None]) % (1 << 32)
+            residual = ((phase & 0xFFFFF) ^ 0x80000) - 0x80000
+            cos, sin = pass_cos_sin(cos_values, ((phase + (1 << 19)) >> 20) % 4096,
+                                    round_shift(residual * PASS_PI, 20))
+            real = round_shift((taps * cos).sum(axis=1), 19)
+            imag = round_shift((taps * sin).sum(axis=1), 19)
+            exact = (taps / 2.0 ** COEF_FRAC
+                     * np.exp(-2j * np.pi * d * (part[:, None] / 2.0 ** 32))).sum(axis=1)
+            error = np.abs((real + 1j * imag) / 2.0 ** 18 - exact * COS_AMP / (COS_AMP + 1))
+            worst = max(worst, np.max(error))
+        bound = PASS_TAP_BOUND * np.abs(taps).sum() / 2.0 ** 37 + 2 ** -18.5
+        result[name] = (worst, bound)
+    return result
 
 
 # -----------------------------------------------------------------------------
@@ -582,6 +659,14 @@ def check_tables(tables, cos_values):
             failures.append("%s: error %.3e above bound %.1e" % (key, errors[key], bound))
     if cos_values != cos_quarter():
         failures.append("cos_quarter table differs from round(131071*cos)")
+    tap_error, largest = pass_tap_error(cos_values)
+    errors["pass_tap"] = tap_error
+    if not tap_error <= PASS_TAP_BOUND or largest > COS_AMP:
+        failures.append("pass cosine: error %.3f codes, largest %d" % (tap_error, largest))
+    for name, (worst, bound) in pass_response_errors(tables, cos_values).items():
+        errors["pass_" + name] = worst
+        if not worst <= bound:
+            failures.append("pass %s: error %.3e above bound %.2e" % (name, worst, bound))
     return failures, errors
 
 
@@ -600,6 +685,9 @@ def main():
     failures, errors = check_tables(parse_vh(VH_PATH), parse_cos(COS_PATH))
     for key, bound in BOUNDS.items():
         print("%-9s error %.3e  bound %.1e" % (key, errors[key], bound))
+    print("pass tap error %.3f codes  bound %.2f" % (errors["pass_tap"], PASS_TAP_BOUND))
+    for name in PASS_TABLES:
+        print("pass %-8s error %.3e" % (name, errors["pass_" + name]))
     for line in failures:
         print("FAIL " + line)
     print("coefficient check %s" % ("failed" if failures else "passed"))

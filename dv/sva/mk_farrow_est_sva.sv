@@ -3,19 +3,22 @@
 // =============================================================================
 
 module mk_farrow_est_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       run_b_reg,
-    input logic       run_c_reg,
-    input logic [2:0] gd_slot_accept,
-    input logic       auto_1_reg,
-    input logic       held_1_reg,
-    input logic [2:0] use_2_reg,
-    input logic [2:0] fe_slot_use,
-    input logic       fe_busy,
-    input logic       pass_started_reg,
-    input logic [8:0] pass_age_reg,
-    input logic       run_a_reg
+    input logic               clk,
+    input logic               rst_n,
+    input logic               run_b_reg,
+    input logic               run_d_reg,
+    input logic               g_write,
+    input logic signed [17:0] pass_cos_d_reg,
+    input logic signed [17:0] pass_sin_d_reg,
+    input logic        [ 2:0] gd_slot_accept,
+    input logic               auto_1_reg,
+    input logic               held_1_reg,
+    input logic        [ 2:0] use_2_reg,
+    input logic        [ 2:0] fe_slot_use,
+    input logic               fe_busy,
+    input logic               pass_started_reg,
+    input logic        [ 8:0] pass_age_reg,
+    input logic               run_a_reg
 );
 
   localparam integer HOLD_END = 272;
@@ -26,7 +29,16 @@ module mk_farrow_est_sva (
       run_b_reg |-> !(gd_slot_accept[0] && auto_1_reg && !held_1_reg));
 
   a_multiplier_free :
-  assert property (@(posedge clk) disable iff (!rst_n) run_c_reg |-> !use_2_reg[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) run_d_reg |-> !use_2_reg[0]);
+
+  // Every response is written while its slots are still held.
+  a_write_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) g_write |-> pass_age_reg < HOLD_END);
+
+  // The corrected pair stays within the table amplitude.
+  a_corrected_range :
+  assert property (@(posedge clk) disable iff (!rst_n) run_d_reg |->
+      pass_cos_d_reg != -18'sd131072 && pass_sin_d_reg != -18'sd131072);
 
   // Control state after a reset, also one during a pass
   a_reset_state :
@@ -44,7 +56,10 @@ bind mk_farrow_est mk_farrow_est_sva u_mk_farrow_est_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .run_b_reg       (run_b_reg),
-    .run_c_reg       (run_c_reg),
+    .run_d_reg       (run_d_reg),
+    .g_write         (g_write),
+    .pass_cos_d_reg  (pass_cos_d_reg),
+    .pass_sin_d_reg  (pass_sin_d_reg),
     .gd_slot_accept  (gd_slot_accept),
     .auto_1_reg      (auto_1_reg),
     .held_1_reg      (held_1_reg),

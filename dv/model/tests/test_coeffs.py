@@ -64,7 +64,9 @@ def test_sopot_digits(tables):
 def test_response_bounds(tables):
     failures, errors = dc.check_tables(tables, dc.parse_cos(dc.COS_PATH))
     assert failures == [], failures
-    assert set(errors) == set(dc.BOUNDS)
+    assert set(dc.BOUNDS) <= set(errors)
+    assert "pass_tap" in errors
+    assert sum(key.startswith("pass_") for key in errors) > 1
 
 
 def test_check_catches_a_bad_tap(tables):

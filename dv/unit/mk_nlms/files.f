@@ -1,5 +1,8 @@
 +incdir+rtl
 rtl/mk_cos_lookup.v
+rtl/mk_guard_resid.v
+rtl/mk_guard_wdog.v
+rtl/mk_guard_oob.v
 rtl/mk_guard.v
 rtl/mk_farrow_est.v
 rtl/mk_recip.v

@@ -80,8 +80,13 @@ def responses(freq, model):
         re_sum = im_sum = 0
         for position, tap in enumerate(taps[order]):
             phase = (-(position - 32) * freq) & MASK32
-            re_sum += tap * cos_t(idx(phase))
-            im_sum += tap * sin_t(idx(phase))
+            residual = ((phase + (1 << 19)) & 0xFFFFF) - (1 << 19)
+            index = ((phase - residual) & MASK32) >> 20
+            angle = rnd(residual * 25736, 20)
+            cosine = cos_t(index) - rnd(sin_t(index) * angle, 24)
+            sine = sin_t(index) + rnd(cos_t(index) * angle, 24)
+            re_sum += tap * cosine
+            im_sum += tap * sine
         result.append((sat(rnd(re_sum, 19), 22), sat(rnd(im_sum, 19), 22)))
     return result
 
@@ -118,7 +123,7 @@ def loop_update(u, code, alpha, beta, phi, phi2, phi3, norm):
             phi + rnd(ed * norm[2], 18)]
     limits = (ALPHA_LIMIT, BETA_LIMIT, PHI_LIMIT)
     clamped = any(abs(v) > lim for v, lim in zip(sums, limits))
-    return [clamp(v, lim) for v, lim in zip(sums, limits)], clamped
+    return [clamp(v, lim) for v, lim in zip(sums, limits)], clamped, ed
 
 
 def square(phi):
@@ -139,6 +144,13 @@ def base_plan(name, seed):
         "guard_ctrl": 2, "msigma": lambda cycle: 7, "mode": lambda cycle: 0,
         "freq_at": None, "loads": [], "ovr_rate": 0.0, "invalid_rate": 0.0,
         "converge": True, "no_busy": True,
+        # Guard registers: OUTLIER_MULT, OUTLIER_FLOOR, OUTLIER_CEIL, ACQ_EXIT,
+        # REJECT_RESTART. Zero leaves the guard in acquisition with no test.
+        "outlier_mult": 0, "outlier_floor": 0, "outlier_ceil": 0, "acq_exit": 0,
+        "reject_restart": 0, "outlier_rate": 0.0, "step": None,
+        # Watchdog: WDOG_MULT, WDOG_WINDOW, the raw snapshot of the active bank
+        # and a step size raised at a given cycle
+        "wdog_mult": 0, "wdog_window": 0, "bank": None, "mu_at": None,
     }
 
 
@@ -174,6 +186,40 @@ def plans():
     plan["loads"] = [1500, 1507, 2600, 4100]
     plan["mode"] = lambda cycle: 1 if 3000 <= cycle < 3300 else (2 if 3600 <= cycle < 3700 else 0)
     plan["freq_at"] = (2000, 0x2E000000)
+    plan["converge"] = False
+    result.append(plan)
+
+    # Reference frequencies off the 2^20 grid, where the residual correction acts
+    plan = base_plan("offgrid", 7)
+    plan["freq"] = 0x34054321
+    plan["freq_at"] = (2500, 0x2E0ABCDF)
+    plan["model"] = 1
+    result.append(plan)
+
+    # Residual test with the recommended settings: replaced codes, a real
+    # parameter step on one sub-ADC, a freeze and a reference change
+    plan = base_plan("outlier", 8)
+    plan["cycles"] = 7000
+    plan["outlier_mult"] = 0x40
+    plan["outlier_floor"] = 0x800
+    plan["outlier_ceil"] = 0x100000
+    plan["acq_exit"] = 0x800
+    plan["reject_restart"] = 8
+    plan["outlier_rate"] = 0.01
+    plan["step"] = (3000, 5, 0.03)
+    plan["mode"] = lambda cycle: 1 if 4200 <= cycle < 4300 else 0
+    plan["freq_at"] = (5200, 0x2E000000)
+    plan["converge"] = False
+    result.append(plan)
+
+    # Watchdog: a step size above 2 diverges, the rollback loads the last good
+    # copy and halves the step, clean windows restore it
+    plan = base_plan("rollback", 9)
+    plan["cycles"] = 9000
+    plan["acq_exit"] = 0x800
+    plan["wdog_mult"] = 0x40
+    plan["wdog_window"] = 256
+    plan["mu_at"] = (3000, 0x24000)
     plan["converge"] = False
     result.append(plan)
     return result
@@ -242,9 +288,13 @@ def schedule(plan, rng, plant):
         row = rows[cycle]
         row["freq"] = freq
         row["slots"] = []
+        if plan["step"] and cycle == plan["step"][0]:
+            plant[plan["step"][1]][0] += plan["step"][2]
         for lane in row["lanes"]:
             slot_phase = (phase + lane * freq) & MASK32
             code = plant_code(plan, plant, lane, slot_phase, freq, g_float[key])
+            if plan["outlier_rate"] and rng.random() < plan["outlier_rate"]:
+                code = rng.randrange(-2048, 2048)
             ovr = int(rng.random() < plan["ovr_rate"] * 4)
             ovr_prev = int(rng.random() < plan["ovr_rate"] * 4)
             row["slots"].append({"lane": lane, "phase": slot_phase, "code": code,
@@ -256,13 +306,33 @@ def schedule(plan, rng, plant):
 # -----------------------------------------------------------------------------
 # Bit-accurate estimator
 # -----------------------------------------------------------------------------
+def mu_of(plan, cycle):
+    if plan["mu_at"] and cycle >= plan["mu_at"][0]:
+        return plan["mu_at"][1]
+    return plan["mu"]
+
+
 def run_model(plan, rows, load_values):
     cycles = plan["cycles"]
     state = {name: [0] * LANES for name in ("alpha", "beta", "phi", "phi2", "phi3")}
     busy_until = [-1] * LANES   # last cycle in which the bit is set
     horizon = cycles + 40
     out = [{"writes": [], "update": 0, "clamp": 0, "busy": 0, "rej_ovr": 0, "rej_inv": 0,
-            "evt": 0, "est_busy": 0} for _ in range(horizon)]
+            "evt": 0, "est_busy": 0, "outlier": 0, "acq": 0, "acquire": 0, "shift": 0,
+            "good": 0, "freeze": 0, "rollback": 0, "rb_evt": 0}
+           for _ in range(horizon)]
+    rollback_loads = set()
+
+    # Guard state of the estimator specification, sections 7.3 to 7.7
+    wcnt, first, wd_floor, backoff = 0, 1, 0, 0
+    cand_valid, good_valid = 0, 0
+    rollback_at = None
+    mean = 1 << 29
+    thr = 0
+    acq = 1
+    run = [0] * LANES
+    accepted_before = []        # ae of the slots accepted in the cycle before
+    previous = None             # (freq, mode) of the cycle before
     end_writes = [[] for _ in range(horizon)]   # (priority, name, lane, value)
     loads = set(plan["loads"])
 
@@ -307,7 +377,8 @@ def run_model(plan, rows, load_values):
             if use:
                 u = reference_terms(slot["phase"], plan["amp"], g_table)
                 slots.append({"t0": cycle, "lane": lane, "code": slot["code"], "u": u,
-                              "mu": plan["mu"], "zeta": plan["zeta"], "lms": plan["lms"]})
+                              "mu": mu_of(plan, cycle) >> backoff, "zeta": plan["zeta"],
+                              "lms": plan["lms"]})
         if rejected:
             out[cycle + GUARD_EVT_LAT]["evt"] = 1
         history.append(row["ovr_vec"] if row["blk_valid"] else 0)
@@ -330,15 +401,109 @@ def run_model(plan, rows, load_values):
                     busy_until[lane] = cycle + 6
                     slot["read"] = [state[n][lane] for n in ("alpha", "beta", "phi", "phi2", "phi3")]
 
+        # Residual test in T0+14
+        out[cycle]["acq"] = acq
+        mult, floor, ceil = plan["outlier_mult"], plan["outlier_floor"], plan["outlier_ceil"]
+        accepted_now = []
+        restart = False
+        outliers = 0
+        for slot in slots:
+            if slot["t0"] + 14 == cycle and slot.get("started"):
+                if any(slot["t0"] - 13 <= load <= slot["t0"] + 14 for load in loads):
+                    continue
+                alpha, beta, phi, phi2, phi3 = slot["read"]
+                _, _, ed = loop_update(slot["u"], slot["code"], alpha, beta, phi, phi2, phi3,
+                                       slot["norm"])
+                ae = abs(ed)
+                outlier = (ceil != 0 and ae > ceil) or \
+                    (not acq and mult != 0 and ae > thr and ae > floor)
+                lane = slot["lane"]
+                slot["outlier"] = outlier
+                if outlier:
+                    outliers += 1
+                    out[cycle + 4]["evt"] = 1
+                    rr = plan["reject_restart"]
+                    if rr and not acq and run[lane] + 1 >= rr:
+                        restart = True
+                else:
+                    accepted_now.append(ae)
+                if not acq:
+                    run[lane] = min(run[lane] + 1, 255) if outlier else 0
+        out[cycle + 1]["outlier"] = outliers
+
+        # Acquisition entry and the running residual, written at the end of
+        # this cycle
+        now = (row["freq"], mode)
+        entry = restart
+        if cycle >= 1:
+            entry = entry or now[0] != previous[0] or (now[1] == 0 and previous[1] != 0)
+        previous = now
+        out[cycle + 1]["acquire"] = int(entry)
+
+        # Watchdog, section 7.6
+        out[cycle]["shift"] = backoff
+        out[cycle]["good"] = good_valid
+        wmult, wwin = plan["wdog_mult"], plan["wdog_window"]
+        armed = not acq and mode == 0 and not entry and wmult != 0 and wwin != 0
+        level = mean >> 6
+        diverge = False
+        next_floor, next_backoff = wd_floor, backoff
+        if not armed:
+            wcnt, first = 0, 1
+        elif first:
+            first = 0
+            cand_valid = 1
+            next_floor = level
+        else:
+            last = wcnt >= wwin - 1
+            wcnt = 0 if last else wcnt + 1
+            if last and rollback_at != cycle:
+                diverge = 16 * level > wmult * wd_floor and level >= 64
+                if diverge:
+                    cand_valid = good_valid
+                    next_backoff = min(backoff + 1, 7)
+                else:
+                    good_valid = cand_valid
+                    cand_valid = 1
+                    rise = wd_floor + ((level - wd_floor) >> 3)
+                    next_floor = level if level <= wd_floor else rise
+                    next_backoff = max(backoff - 1, 0)
+        if entry:
+            next_backoff = 0
+        if diverge:
+            out[cycle + 1]["freeze"] = 1
+            rollback_at = cycle + 1
+            if good_valid:
+                out[cycle + 1]["rollback"] = 1
+                for later in range(cycle + 1, cycle + 19):
+                    out[later]["rb_evt"] = 1
+                loads.add(cycle + 1)
+                rollback_loads.add(cycle + 1)
+        wd_floor, backoff = next_floor, next_backoff
+
+        thr = (mean * mult) >> 10
+        if entry:
+            run = [0] * LANES
+            next_acq = 1
+            next_mean = 1 << 29
+        elif diverge:
+            next_acq = acq
+            next_mean = wd_floor << 6
+        else:
+            next_acq = 0 if (acq and (mean >> 6) < plan["acq_exit"]) else acq
+            next_mean = mean - len(accepted_before) * (mean >> 6) + sum(accepted_before)
+        accepted_before = accepted_now
+        acq, mean = next_acq, next_mean
+
         # Write-backs at the end of this cycle
         for slot in slots:
             if slot["t0"] + 15 == cycle and slot.get("started"):
                 cancelled = any(slot["t0"] - 13 <= load <= slot["t0"] + 15 for load in loads)
-                if cancelled:
+                if cancelled or slot.get("outlier"):
                     continue
                 alpha, beta, phi, phi2, phi3 = slot["read"]
-                new, clamped = loop_update(slot["u"], slot["code"], alpha, beta, phi, phi2, phi3,
-                                           slot["norm"])
+                new, clamped, _ = loop_update(slot["u"], slot["code"], alpha, beta, phi, phi2,
+                                              phi3, slot["norm"])
                 lane = slot["lane"]
                 end_writes[cycle].append((0, "alpha", lane, new[0]))
                 end_writes[cycle].append((0, "beta", lane, new[1]))
@@ -362,10 +527,11 @@ def run_model(plan, rows, load_values):
             end_writes[cycle].append((2, "phi2", lane, value))
             cube_next = (lane, value, state["phi"][lane])
         if cycle in loads:
+            values = plan["bank"] if cycle in rollback_loads else load_values
             for lane in range(LANES):
-                loaded = (clamp(load_values[0][lane], ALPHA_LIMIT),
-                          clamp(load_values[1][lane], BETA_LIMIT),
-                          clamp(load_values[2][lane], PHI_LIMIT))
+                loaded = (clamp(values[0][lane], ALPHA_LIMIT),
+                          clamp(values[1][lane], BETA_LIMIT),
+                          clamp(values[2][lane], PHI_LIMIT))
                 for name, value in zip(("alpha", "beta", "phi"), loaded):
                     end_writes[cycle].append((3, name, lane, value))
                 out[cycle + 1]["writes"].append((lane,) + loaded)
@@ -388,14 +554,19 @@ def write_plan(plan, directory):
     plant = [[rng.uniform(-0.1, 0.1) for _ in range(3)] for _ in range(LANES)]
     plant_int = [[int(round(v * 2 ** PAR_FRAC)) for v in p] for p in plant]
     load_values = [[rng.randrange(-1 << 21, 1 << 21) for _ in range(LANES)] for _ in range(3)]
+    # Raw snapshot of the active bank, the plant itself
+    plan["bank"] = [[plant_int[k][i] for k in range(LANES)] for i in range(3)]
     rows = schedule(plan, rng, plant)
     out, state = run_model(plan, rows, load_values)
 
     lines = []
     flags = int(plan["converge"]) | (int(plan["no_busy"]) << 1)
-    lines.append("%d %x %x %x %x %x %x %x" % (plan["cycles"], flags, plan["model"], plan["lms"],
-                                             plan["mu"], plan["zeta"], plan["amp"],
-                                             plan["guard_ctrl"]))
+    lines.append("%d %x %x %x %x %x %x %x %x %x %x %x %x" % (
+        plan["cycles"], flags, plan["model"], plan["lms"], plan["mu"], plan["zeta"], plan["amp"],
+        plan["guard_ctrl"], plan["outlier_mult"], plan["outlier_floor"], plan["outlier_ceil"],
+        plan["acq_exit"], plan["reject_restart"]))
+    lines[-1] += " %x %x" % (plan["wdog_mult"], plan["wdog_window"])
+    lines.append(" ".join(hex24(v) for values in plan["bank"] for v in values))
     lines.append(" ".join(hex24(v) for p in plant_int for v in p))
     lines.append(" ".join(hex24(v) for values in load_values for v in values))
     for cycle in range(plan["cycles"]):
@@ -410,10 +581,14 @@ def write_plan(plan, directory):
         expect = out[cycle]
         writes = expect["writes"]
         fields += ["%x" % int(row["blk_valid"]), "%04x" % row["ovr_vec"], "%x" % plan["mode"](cycle),
-                   "%08x" % row["freq"], "%x" % int(cycle in plan["loads"])]
+                   "%08x" % row["freq"], "%x" % int(cycle in plan["loads"]),
+                   "%05x" % mu_of(plan, cycle)]
         fields += ["%x" % expect["update"], "%x" % expect["clamp"], "%x" % expect["busy"],
                    "%x" % expect["rej_ovr"], "%x" % expect["rej_inv"], "%x" % expect["evt"],
-                   "%x" % expect["est_busy"], "%x" % len(writes)]
+                   "%x" % expect["est_busy"], "%x" % expect["outlier"], "%x" % expect["acq"],
+                   "%x" % expect["acquire"], "%x" % expect["shift"], "%x" % expect["good"],
+                   "%x" % expect["freeze"], "%x" % expect["rollback"], "%x" % expect["rb_evt"],
+                   "%x" % len(writes)]
         lines.append(" ".join(fields))
         for lane, alpha, beta, phi in writes:
             lines.append("%x %s %s %s" % (lane, hex24(alpha), hex24(beta), hex24(phi)))
@@ -422,9 +597,14 @@ def write_plan(plan, directory):
     error = sum((state[n][k] / 2 ** PAR_FRAC - plant[k][i]) ** 2
                 for k in range(LANES) for i, n in enumerate(("alpha", "beta", "phi"))) / 48.0
     updates = sum(o["update"] for o in out)
-    print("%-10s updates %5d  busy %3d  rej_ovr %3d  rej_inv %3d  final mse %.3e" % (
-        plan["name"], updates, sum(o["busy"] for o in out), sum(o["rej_ovr"] for o in out),
-        sum(o["rej_inv"] for o in out), error))
+    print("%-10s updates %5d  busy %3d  rej_ovr %3d  rej_inv %3d  outlier %3d  acquire %2d  "
+          "acq cycles %5d  final mse %.3e" % (
+              plan["name"], updates, sum(o["busy"] for o in out), sum(o["rej_ovr"] for o in out),
+              sum(o["rej_inv"] for o in out), sum(o["outlier"] for o in out),
+              sum(o["acquire"] for o in out), sum(o["acq"] for o in out[:plan["cycles"]]), error))
+    if plan["wdog_mult"]:
+        print("%-10s rollbacks %d  freezes %d" % (plan["name"], sum(o["rollback"] for o in out),
+                                                 sum(o["freeze"] for o in out)))
 
 
 def main():

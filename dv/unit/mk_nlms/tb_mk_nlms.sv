@@ -41,6 +41,16 @@ module tb_mk_nlms;
   logic [31:0] cfg_ref_freq;
   logic [17:0] cfg_trim_amp;
   logic [31:0] cfg_guard_ctrl;
+  logic [31:0] cfg_outlier_mult;
+  logic [31:0] cfg_outlier_floor;
+  logic [31:0] cfg_outlier_ceil;
+  logic [31:0] cfg_acq_exit;
+  logic [31:0] cfg_reject_restart;
+  logic [31:0] cfg_wdog_mult;
+  logic [31:0] cfg_wdog_window;
+  logic [LANES*PAR_W-1:0] bank_alpha;
+  logic [LANES*PAR_W-1:0] bank_beta;
+  logic [LANES*PAR_W-1:0] bank_phi;
   logic est_load;
   logic [LANES*PAR_W-1:0] est_load_alpha;
   logic [LANES*PAR_W-1:0] est_load_beta;
@@ -53,7 +63,22 @@ module tb_mk_nlms;
   wire [1:0] inc_rej_outlier;
   wire inc_freeze;
   wire inc_oob;
+  wire inc_acquire;
   wire guard_acquire;
+  wire guard_last_good;
+  wire [23:0] guard_residual;
+  wire [23:0] guard_floor;
+  wire [31:0] guard_oob_power;
+  wire [MAX_RESERVED-1:0] nl_test;
+  wire [MAX_RESERVED*LANE_IDX_W-1:0] nl_test_lane;
+  wire [MAX_RESERVED*24-1:0] nl_test_error;
+  wire [MAX_RESERVED-1:0] gd_outlier;
+  wire [2:0] gd_mu_shift;
+  wire gd_rollback;
+  wire [LANES*PAR_W-1:0] gd_rollback_alpha;
+  wire [LANES*PAR_W-1:0] gd_rollback_beta;
+  wire [LANES*PAR_W-1:0] gd_rollback_phi;
+  wire gd_oob;
   wire [MAX_RESERVED*LANE_IDX_W-1:0] fe_read_lane;
   wire [MAX_RESERVED-1:0] fe_slot_use;
   wire [MAX_RESERVED*LANE_IDX_W-1:0] fe_slot_lane;
@@ -71,6 +96,13 @@ module tb_mk_nlms;
   wire [1:0] inc_update;
   wire est_busy;
 
+  // The mk_top step backoff and the mk_pbank load mux around the estimator
+  wire [17:0] mu_scaled = cfg_mu >> gd_mu_shift;
+  wire load_any = est_load | gd_rollback;
+  wire [LANES*PAR_W-1:0] load_alpha = gd_rollback ? gd_rollback_alpha : est_load_alpha;
+  wire [LANES*PAR_W-1:0] load_beta = gd_rollback ? gd_rollback_beta : est_load_beta;
+  wire [LANES*PAR_W-1:0] load_phi = gd_rollback ? gd_rollback_phi : est_load_phi;
+
   mk_guard u_guard (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -80,25 +112,53 @@ module tb_mk_nlms;
       .res_slot_ovr_prev (res_slot_ovr_prev),
       .res_blk_valid     (res_blk_valid),
       .res_ovr_vec       (res_ovr_vec),
+      .nl_test           (nl_test),
+      .nl_test_lane      (nl_test_lane),
+      .nl_test_error     (nl_test_error),
+      .cfg_mode          (cfg_mode),
+      .cfg_model         (cfg_model),
+      .cfg_ref_freq      (cfg_ref_freq),
+      .cfg_ref_amp       (12'd1024),
+      .cfg_trim_phase    (32'd0),
+      .cfg_trim_amp      (cfg_trim_amp),
       .cfg_guard_ctrl    (cfg_guard_ctrl),
-      .cfg_outlier_mult  (32'd0),
-      .cfg_outlier_floor (32'd0),
-      .cfg_outlier_ceil  (32'd0),
-      .cfg_acq_exit      (32'd0),
+      .cfg_outlier_mult  (cfg_outlier_mult),
+      .cfg_outlier_floor (cfg_outlier_floor),
+      .cfg_outlier_ceil  (cfg_outlier_ceil),
+      .cfg_acq_exit      (cfg_acq_exit),
       .cfg_oob_thresh    (32'd0),
-      .cfg_wdog_mult     (32'd0),
-      .cfg_wdog_window   (32'd0),
-      .cfg_reject_restart(32'd0),
+      .cfg_wdog_mult     (cfg_wdog_mult),
+      .cfg_wdog_window   (cfg_wdog_window),
+      .cfg_reject_restart(cfg_reject_restart),
       .oob_data          ({LANES * X_W{1'b0}}),
       .oob_tag           ({TAG_W{1'b0}}),
+      .bank_active       (1'b0),
+      .bank_a_alpha      (bank_alpha),
+      .bank_a_beta       (bank_beta),
+      .bank_a_phi        (bank_phi),
+      .bank_b_alpha      ({LANES * PAR_W{1'b0}}),
+      .bank_b_beta       ({LANES * PAR_W{1'b0}}),
+      .bank_b_phi        ({LANES * PAR_W{1'b0}}),
       .gd_slot_accept    (gd_slot_accept),
+      .gd_outlier        (gd_outlier),
+      .gd_mu_shift       (gd_mu_shift),
+      .gd_rollback       (gd_rollback),
+      .gd_rollback_alpha (gd_rollback_alpha),
+      .gd_rollback_beta  (gd_rollback_beta),
+      .gd_rollback_phi   (gd_rollback_phi),
+      .gd_oob            (gd_oob),
       .guard_evt         (guard_evt),
       .inc_rej_ovr       (inc_rej_ovr),
       .inc_rej_invalid   (inc_rej_invalid),
       .inc_rej_outlier   (inc_rej_outlier),
       .inc_freeze        (inc_freeze),
       .inc_oob           (inc_oob),
-      .guard_acquire     (guard_acquire)
+      .inc_acquire       (inc_acquire),
+      .guard_acquire     (guard_acquire),
+      .guard_last_good   (guard_last_good),
+      .guard_residual    (guard_residual),
+      .guard_floor       (guard_floor),
+      .guard_oob_power   (guard_oob_power)
   );
 
   mk_farrow_est u_farrow (
@@ -111,7 +171,7 @@ module tb_mk_nlms;
       .cfg_mode      (cfg_mode),
       .cfg_model     (cfg_model),
       .cfg_est_lms   (cfg_est_lms),
-      .cfg_mu        (cfg_mu),
+      .cfg_mu        (mu_scaled),
       .cfg_zeta      (cfg_zeta),
       .cfg_ref_freq  (cfg_ref_freq),
       .cfg_trim_amp  (cfg_trim_amp),
@@ -138,10 +198,14 @@ module tb_mk_nlms;
       .fe_zeta       (fe_zeta),
       .fe_lms        (fe_lms),
       .fe_busy       (fe_busy),
-      .est_load      (est_load),
-      .est_load_alpha(est_load_alpha),
-      .est_load_beta (est_load_beta),
-      .est_load_phi  (est_load_phi),
+      .est_load      (load_any),
+      .est_load_alpha(load_alpha),
+      .est_load_beta (load_beta),
+      .est_load_phi  (load_phi),
+      .gd_outlier    (gd_outlier),
+      .nl_test       (nl_test),
+      .nl_test_lane  (nl_test_lane),
+      .nl_test_error (nl_test_error),
       .est_alpha     (est_alpha),
       .est_beta      (est_beta),
       .est_phi       (est_phi),
@@ -218,6 +282,7 @@ module tb_mk_nlms;
     int zeta;
     int amp;
     int guard_ctrl;
+    int guard_regs[7];
     int value;
     int valid;
     int lane[3];
@@ -236,6 +301,16 @@ module tb_mk_nlms;
     int exp_rej_inv;
     int exp_evt;
     int exp_est_busy;
+    int exp_outlier;
+    int exp_acq;
+    int exp_acquire;
+    int exp_shift;
+    int exp_good;
+    int exp_freeze;
+    int exp_rollback;
+    int exp_rb_evt;
+    int total_rollback = 0;
+    int total_outlier = 0;
     int writes;
     int write_lane;
     int write_alpha;
@@ -255,7 +330,16 @@ module tb_mk_nlms;
 
     count = $fscanf(fd, "%d %h %h %h %h %h %h %h", cycles, flags, model, lms, mu, zeta, amp,
                     guard_ctrl);
-    if (count != 8 || cycles > MAX_CYCLES) $fatal(1, "bad header");
+    for (int i = 0; i < 7; i++) count += $fscanf(fd, " %h", guard_regs[i]);
+    if (count != 15 || cycles > MAX_CYCLES) $fatal(1, "bad header");
+    for (int i = 0; i < 3; i++) begin
+      for (int k = 0; k < LANES; k++) begin
+        count = $fscanf(fd, "%h", value);
+        if (i == 0) bank_alpha[k*PAR_W+:PAR_W] = value[23:0];
+        if (i == 1) bank_beta[k*PAR_W+:PAR_W] = value[23:0];
+        if (i == 2) bank_phi[k*PAR_W+:PAR_W] = value[23:0];
+      end
+    end
     for (int k = 0; k < LANES; k++) begin
       for (int i = 0; i < 3; i++) begin
         count = $fscanf(fd, "%h", value);
@@ -271,18 +355,25 @@ module tb_mk_nlms;
       end
     end
 
-    cfg_model      = model[0];
-    cfg_est_lms    = lms[0];
-    cfg_mu         = mu[17:0];
-    cfg_zeta       = zeta[23:0];
-    cfg_trim_amp   = amp[17:0];
-    cfg_guard_ctrl = guard_ctrl;
-    cfg_mode       = MODE_AUTO;
-    cfg_ref_freq   = 32'd0;
-    est_load       = 1'b0;
-    res_slot_valid = '0;
-    res_blk_valid  = 1'b0;
-    res_ovr_vec    = '0;
+    cfg_model          = model[0];
+    cfg_est_lms        = lms[0];
+    cfg_mu             = mu[17:0];
+    cfg_zeta           = zeta[23:0];
+    cfg_trim_amp       = amp[17:0];
+    cfg_guard_ctrl     = guard_ctrl;
+    cfg_outlier_mult   = guard_regs[0];
+    cfg_outlier_floor  = guard_regs[1];
+    cfg_outlier_ceil   = guard_regs[2];
+    cfg_acq_exit       = guard_regs[3];
+    cfg_reject_restart = guard_regs[4];
+    cfg_wdog_mult      = guard_regs[5];
+    cfg_wdog_window    = guard_regs[6];
+    cfg_mode           = MODE_AUTO;
+    cfg_ref_freq       = 32'd0;
+    est_load           = 1'b0;
+    res_slot_valid     = '0;
+    res_blk_valid      = 1'b0;
+    res_ovr_vec        = '0;
     for (int k = 0; k < LANES; k++) begin
       expect_alpha[k] = '0;
       expect_beta[k]  = '0;
@@ -299,10 +390,10 @@ module tb_mk_nlms;
       for (int s = 0; s < 3; s++) begin
         count = $fscanf(fd, "%h %h %h %h", lane[s], code[s], phase[s], ovr[s]);
       end
-      count = $fscanf(fd, "%h %h %h %h %h", blk_valid, ovr_vec, mode, freq, load);
+      count = $fscanf(fd, "%h %h %h %h %h %h", blk_valid, ovr_vec, mode, freq, load, mu);
       count = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           exp_update,
           exp_clamp,
           exp_busy,
@@ -310,9 +401,17 @@ module tb_mk_nlms;
           exp_rej_inv,
           exp_evt,
           exp_est_busy,
+          exp_outlier,
+          exp_acq,
+          exp_acquire,
+          exp_shift,
+          exp_good,
+          exp_freeze,
+          exp_rollback,
+          exp_rb_evt,
           writes
       );
-      if (count != 8) $fatal(1, "stimulus ends early at cycle %0d", cycle);
+      if (count != 16) $fatal(1, "stimulus ends early at cycle %0d", cycle);
 
       res_slot_valid = valid[2:0];
       for (int s = 0; s < 3; s++) begin
@@ -330,6 +429,7 @@ module tb_mk_nlms;
       cfg_mode = mode[1:0];
       cfg_ref_freq = freq;
       est_load = load[0];
+      cfg_mu = mu[17:0];
 
       for (int w = 0; w < writes; w++) begin
         count = $fscanf(fd, "%h %h %h %h", write_lane, write_alpha, write_beta, write_phi);
@@ -351,13 +451,41 @@ module tb_mk_nlms;
         fail($sformatf("inc_rej_ovr %0d expected %0d", inc_rej_ovr, exp_rej_ovr));
       if (inc_rej_invalid !== exp_rej_inv[1:0])
         fail($sformatf("inc_rej_invalid %0d expected %0d", inc_rej_invalid, exp_rej_inv));
-      if (guard_evt !== {3'b000, exp_evt[0]})
-        fail($sformatf("guard_evt %b expected %0d", guard_evt, exp_evt));
+      if (guard_evt !== {exp_acq[0], exp_rb_evt[0], 1'b0, exp_evt[0]})
+        fail($sformatf(
+             "guard_evt %b expected acquisition %0d, rollback %0d, reject %0d",
+             guard_evt,
+             exp_acq,
+             exp_rb_evt,
+             exp_evt
+             ));
+      if (inc_rej_outlier !== exp_outlier[1:0])
+        fail($sformatf("inc_rej_outlier %0d expected %0d", inc_rej_outlier, exp_outlier));
+      if (guard_acquire !== exp_acq[0] || inc_acquire !== exp_acquire[0])
+        fail($sformatf(
+             "acquisition %b entry %b expected %0d %0d",
+             guard_acquire,
+             inc_acquire,
+             exp_acq,
+             exp_acquire
+             ));
       if (est_busy !== exp_est_busy[0])
         fail($sformatf("est_busy %b expected %0d", est_busy, exp_est_busy));
-      if (inc_rej_outlier !== 2'd0 || inc_freeze !== 1'b0 || inc_oob !== 1'b0 ||
-          guard_acquire !== 1'b0)
-        fail("an unbuilt guard output is not zero");
+      if (inc_freeze !== exp_freeze[0] || gd_rollback !== exp_rollback[0] ||
+          gd_mu_shift !== exp_shift[2:0] || guard_last_good !== exp_good[0])
+        fail($sformatf(
+             "watchdog freeze %b rollback %b shift %0d good %b expected %0d %0d %0d %0d",
+             inc_freeze,
+             gd_rollback,
+             gd_mu_shift,
+             guard_last_good,
+             exp_freeze,
+             exp_rollback,
+             exp_shift,
+             exp_good
+             ));
+      if (inc_oob !== 1'b0) fail("out-of-band event with the monitor off");
+      total_rollback += gd_rollback;
 
       // State, every lane, every cycle
       for (int k = 0; k < LANES; k++) begin
@@ -402,7 +530,8 @@ module tb_mk_nlms;
       total_busy += inc_busy_skip;
       total_clamp += inc_clamp;
       total_rej += inc_rej_ovr + inc_rej_invalid;
-      if (load != 0) last_load = cycle;
+      total_outlier += inc_rej_outlier;
+      if (load != 0 || gd_rollback) last_load = cycle;
       prev_alpha = est_alpha;
       prev_beta  = est_beta;
       prev_phi   = est_phi;
@@ -413,6 +542,7 @@ module tb_mk_nlms;
     mse_final = mse_now();
     $display("%s: %0d cycles, %0d updates, %0d busy skips, %0d rejections, %0d clamped", test_name,
              cycles, total_update, total_busy, total_rej, total_clamp);
+    $display("%s: %0d outliers rejected, %0d rollbacks", test_name, total_outlier, total_rollback);
     $display("%s: parameter mse %.3e after %0d samples of updates, %.3e at the end", test_name,
              mse_target, TARGET_SAMPLES, mse_final);
     if (total_update == 0) fail("no update was written");

@@ -30,7 +30,7 @@ this spacing, and the bound checker asserts it on every valid input block.
 Pass 1 uses a window select per slot rather than a polyphase filter over all
 sixteen lanes. The select is a barrel shift of the 118-sample window by the slot
 lane, which costs four multiplexer levels for slot 0 and fewer for the others.
-A polyphase filter would build the 380-digit tree sixteen times instead of
+A polyphase filter would build the 400-digit tree sixteen times instead of
 three, which is about four times the area of the selects and trees together.
 
 3. Arithmetic
@@ -40,10 +40,22 @@ Every fixed tap is split at elaboration into its non-adjacent-form digits, and
 each digit adds one shifted copy of a sample to a carry-save tree. Rows are
 kept unsigned by flipping the sample sign bit, so no row is sign-extended, and
 the constants this leaves are folded with the rounding half into one constant
-row. The timing and bandwidth subfilters share one tree per subfilter and lane,
-with the row of each digit selected by ``TAG_MODEL``. The tree ends in a
+row. The timing and bandwidth subfilters share one tree per subfilter and lane.
+A digit that both tables hold for a tap, with the same shift and sign, is added
+without a multiplexer. The other digits of the two tables are paired in shift
+order, and ``TAG_MODEL`` selects the row of each pair. The tree ends in a
 register, and the next clock holds the carry-propagate add, the rounding shift
 and the saturation.
+
+Every Pass 2 lane registers its own copy of ``TAG_MODEL`` and ``TAG_BANK``
+and selects its own bank terms. A single register would drive the row
+multiplexers of all 48 trees and the bank multiplexers of all lanes.
+
+Every sum is as wide as its bound needs and no wider. A tree holds the sum of
+the tap magnitudes times ``2^17`` plus the rounding half. The aGSI sum of
+section 4.4 of the Datapath and Unit Contract takes every tap of
+``LPF_Q[1..51]`` at most once, on a difference ``Rg - X`` below ``2^18`` in
+magnitude, and adds ``Rg * 2^20`` and the rounding half, which needs 42 bits.
 
 The aGSI term of a reserved sample takes up to twelve earlier reserved samples
 from the same and the four preceding blocks. The tap ``LPF_Q`` is read from a
@@ -149,19 +161,24 @@ The full configuration contains the arithmetic listed below.
      - Size
    * - Pass 1 trees
      - 3
-     - 380 digit rows of 18 bits, 42-bit sum
+     - 400 digit rows of 18 bits, 42-bit sum
    * - Pass 1 window selects
      - 3
      - 118 samples, 4, 4 and 1 shift levels
    * - aGSI multipliers
      - 36
-     - 19 by 19 bits (tap by ``Rg - X``, ``Rg`` or ``X``)
+     - 21 by 19 bits (tap by ``Rg - X``), 21 by 18 bits (tap by ``Rg`` or
+       ``X``)
    * - Pass 2 trees
      - 48
-     - up to 128 digit rows of 18 bits, 42-bit sum
+     - 128 digit rows of 18 bits, of which 12, 13 and 16 for ``C_1``,
+       ``C_2`` and ``C_3`` are shared by both tables, 41, 40 and 41-bit sum
    * - Pass 2 multipliers
      - 64
      - 20 by 18, 20 by 20, 17 by 20 and 14 by 20 bits
+   * - aGSI sums
+     - 3
+     - up to 13 products and ``Rg``, 42-bit sum
    * - History and pipeline registers
      - about 24,000
      - flip-flops
@@ -204,11 +221,24 @@ to ``build/syn/pnr_synth_report.txt`` before the layout steps start.
    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/stage/config.mk \
      WORK_HOME=$PWD/build/syn/pnr synth
 
-The full stage is run by ``make synth-stage``, which maps it module by module
-with the ABC area script (``SYNTH_HIERARCHICAL=1``, ``ABC_AREA=1``). Every run
-was made from a copy of the repository on the shared 8-core machine. The run
-time is that of the synthesis step, and timing the reduced stage takes less
-than 30 s more. The results are listed below.
+The full stage is run by ``make synth-stage``. The flow reads it with
+``syn/stage/hierarchy.tcl``, which keeps one Pass 1 slot, one Pass 2 lane and
+the aGSI unit as modules and flattens everything below them. No port of these
+modules carries a constant, and the constant rows of every carry-save tree
+fold inside them. The front end elaborates each instance as a module of its
+own, so the script merges kept modules that are equal up to the names of
+internal objects. The sixteen Pass 2 lanes then share one module, and each of
+the five distinct modules is mapped once with the ABC area script
+(``ABC_AREA=1``). The target writes the stage timing to
+``build/syn/stage_report.txt`` and the timing of each kept module, from
+``syn/stage/module_sta.tcl``, to ``build/syn/stage_modules.txt``.
+
+Every run was made from a copy of the repository on the shared 8-core machine.
+The run time is that of the synthesis step, and timing the reduced stage takes
+less than 30 s more. The reduced runs and the first two full runs were made on
+the stage RTL before the lane copies of the tag selects, the shared digit rows
+and the narrower aGSI sum of section 3, and they have not been repeated. The
+results are listed below.
 
 .. list-table:: Synthesis runs at 1875 ps, slow corner
    :header-rows: 1
@@ -237,92 +267,130 @@ than 30 s more. The results are listed below.
      - +338.1 ps
      - flow command with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``
      - 4 min 20 s
-   * - full
+   * - full, earlier RTL
      - flat, ABC speed script (flow default)
      - not measured
      - not measured
-     - ``make synth-stage`` without the two options
+     - ``make synth-stage`` of that time without its two options
      - did not finish, stopped after more than an hour in ABC mapping of
        1.51 million generic gates
-   * - full
+   * - full, earlier RTL
      - by module, ABC area script
      - 2,674,146
      - -2034.5 ps
-     - ``make synth-stage``
+     - ``make synth-stage`` of that time (``SYNTH_HIERARCHICAL=1
+       ABC_AREA=1``)
      - 68 min 16 s
+   * - full
+     - kept boundaries, ABC area script
+     - 1,990,358
+     - +59.4 ps
+     - ``make synth-stage``
+     - 42 min 41 s, then 5 min 22 s of timing
 
-Every reduced run meets timing, and the full stage does not. The ABC area
-script gives the faster netlist
-as well as the shorter run. Mapping module by module doubles the cell count of
+Only the last full run reflects the present RTL. It meets the 1875 ps clock
+with no failing endpoint. Mapping module by module doubles the cell count of
 the reduced stage, because the constant rows of a carry-save tree cannot be
-folded into ``mk_gsi_csa`` when that module is mapped on its own. The cell
-count of such a run therefore overstates the area.
+folded into ``mk_gsi_csa`` when that module is mapped on its own, which is why
+that mapping is no longer used.
 
-8.2 Critical Paths of the Reduced Stage
----------------------------------------
-
-The five endpoint groups with the least slack in the flow-default run of the
-reduced stage are listed below with the pipeline clock of section 4 that ends
-in them. A group collects the replicas of one register over lanes, slots and
-bits.
-
-.. list-table:: Worst endpoint groups, reduced stage, flow-default mapping
-   :header-rows: 1
-
-   * - Endpoint group
-     - Clock
-     - Operation
-     - Worst slack
-   * - ``agsi_i.total_reg``
-     - 9
-     - sum ``Rg * 2^20 + A`` from the aGSI products
-     - +103.4 ps
-   * - ``g_pass2[*].pass2_i.p1_reg``
-     - 13
-     - product ``hp_1 * V_1``
-     - +103.6 ps
-   * - ``g_pass2[*].pass2_i.hy_reg``
-     - 13
-     - product ``hinv * y``
-     - +133.0 ps
-   * - ``g_pass2[*].pass2_i.p3_reg``
-     - 13
-     - product ``hp_3 * V_3``
-     - +135.8 ps
-   * - ``agsi_i.g_slot[*].g_back[*].g_earlier[*].g_pair.product_reg``
-     - 8
-     - aGSI products
-     - +147.3 ps
-
-The Pass 1 and Pass 2 carry-save trees of clocks 6 and 11 keep at least
-399 ps and 572 ps of slack in the same run.
-
-The multipliers have the same widths in both configurations, so their margins
-hold for the full stage. The sums do not. In the reduced stage the aGSI sum of
-a reserved sample adds three products, and the Pass 1 and Pass 2 trees have 97
-and 33 rows. In the full stage the aGSI sum takes up to twelve earlier samples,
-and the trees have 380 and up to 128 rows. The margins of the sums are
-therefore checked on the full stage in section 8.3.
-
-8.3 Full Stage
+8.2 Full Stage
 --------------
 
-The full stage fails at 3,793 endpoints. The five worst endpoint groups hold
-3,200 of them and are the sum and carry registers of the Pass 2 carry-save
-trees (clock 11). The worst paths of all five groups start at the ``TAG_MODEL`` bit of history entry 10 of
-``tag_hist_reg`` (``entry_data.tags[442]`` in the netlist). That register bit
-selects the digit rows of all 48 Pass 2 trees, and the netlist drives its
-fanout without a buffer, because each module was mapped on its own and the
-net between them is left as it is. On the worst path the flip-flop output and
-the first gate after it take 2539 ps of the 3900 ps, so the failure is set by
-the unbuffered fanout rather than by the depth of the trees. Such a net is
-buffered when the layout flow repairs the design, so this figure describes the
-mapping used more than the stage.
+The cell counts of the full run are taken from the flow's
+``synth_stat.txt``, and the timing of each kept module from
+``build/syn/stage_modules.txt``. Each module was mapped once, so the count of
+a Pass 2 lane is repeated sixteen times in the total. The table gives the
+cells and the slack of the register endpoints inside each module, and the
+peak memory of ``yosys-abc`` while it mapped the module (of ``yosys`` for the
+stage module itself).
 
-When the paths from the tag history are excluded, three endpoints of the
-Pass 2 trees still fail, by at most 4.7 ps. Their path starts with a gate of
-442 ps, which is the valid mask of the ``Xr`` history (``xr_hist_reg``) driving
-the trees of one lane, so it is limited by fanout as well. Every other endpoint
-meets timing, the aGSI sum included. Note that in the reduced stage mapping by
-module left the aGSI sum with 1132 ps of slack against 103 ps for the flow
-default, so this margin does not carry over to a flat mapping.
+.. list-table:: Full stage by module, 1875 ps, slow corner
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Cells each
+     - Cells in total
+     - Worst slack
+     - Worst path
+     - ABC time
+     - ABC memory
+   * - ``mk_gsi_pass2`` (lane)
+     - 16
+     - 94,491
+     - 1,511,856
+     - +255.6 ps
+     - ``TAG_VALID`` of history entry 10 (``Xr`` mask) to the ``C_2``
+       tree of lane 4
+     - 3 min 25 s
+     - 2.20 GB
+   * - ``mk_gsi_pass1``, slot 0
+     - 1
+     - 102,029
+     - 102,029
+     - +59.4 ps
+     - ``TAG_VALID`` of history entry 5 (window mask) to the tree
+     - 3 min 54 s
+     - 2.23 GB
+   * - ``mk_gsi_pass1``, slot 1
+     - 1
+     - 102,119
+     - 102,119
+     - +70.7 ps
+     - ``TAG_VALID`` of history entry 3 (window mask) to the tree
+     - 12 min 31 s
+     - 2.47 GB
+   * - ``mk_gsi_pass1``, slot 2
+     - 1
+     - 75,793
+     - 75,793
+     - +111.5 ps
+     - ``TAG_VALID`` of history entry 6 (window mask) to the tree
+     - 3 min 26 s
+     - 2.02 GB
+   * - ``mk_gsi_agsi``
+     - 1
+     - 178,507
+     - 178,507
+     - +747.4 ps
+     - ``Rg - X`` history to an aGSI product
+     - 5 min 9 s
+     - 2.00 GB
+   * - ``mk_gsi_stage`` without the kept modules
+     - 1
+     - 20,054
+     - 20,054
+     - +441.1 ps
+     - ``s_x_tag`` to the slot history, +1187.2 ps to the outputs
+     - about 1 min with the end of the script
+     - 1.32 GB
+   * - Total
+     - 
+     - 
+     - 1,990,358
+     - +59.4 ps
+     - 
+     - 42 min 41 s, the whole synthesis step
+     - 2.48 GB
+
+The mapping times are read from the flow log at 15 s intervals. Slot 1 was
+mapped while the shared machine had run out of free memory, so its time is not
+comparable with that of slot 0. Reading and merging the modules took
+4 min 6 s, generic synthesis before the first ABC call about 7 min, and
+writing the database 2 min 8 s. The peak memory was 0.97 GB for reading,
+2.48 GB for synthesis (``yosys-abc`` while it mapped slot 1), 4.4 GB for
+writing the database and 6.1 GB for timing.
+
+The worst path of the stage ends in the carry register of the Pass 1 tree of
+slot 0 (clock 6). It starts at the ``TAG_VALID`` bit of history entry 5, which
+masks one block of the Pass 1 window, passes three buffers and the mask gate,
+and spends the remaining 1.5 ns in the window select and the carry-save tree.
+The Pass 2 trees keep at least 255.6 ps. The netlist area is 213,881 um2, of
+which the sixteen Pass 2 lanes take 159,956 um2.
+
+The cell count is far above the planned 130,000 cells. The 48 Pass 2 trees
+alone hold 6,144 digit rows of 18 bits, and the ABC area script maps the trees
+and multipliers to simple cells without the library's full-adder cell.
+``NAND2``, ``INV``, ``XOR2``, ``AOI21``, ``OAI21``, ``NOR2`` and ``MAJ``
+make up 78,396 of the 94,491 cells of a Pass 2 lane.

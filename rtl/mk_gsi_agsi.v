@@ -78,6 +78,33 @@ module mk_gsi_agsi #(
     end
   endfunction
 
+  // The taps of one row reach every earlier sample at most once, and Rg - X
+  // stays within DIFF_W bits, so the sum needs no more than these bits.
+  function [63:0] sum_bound;
+    input integer reach;
+    integer d;
+    integer value;
+    begin
+      sum_bound = (64'd1 << (SAMPLE_W - 1 + FRAC)) + (64'd1 << (FRAC - 1));
+      for (d = 1; d <= reach; d = d + 1) begin
+        value = tap_of(d);
+        if (value < 0) value = -value;
+        sum_bound = sum_bound + ({32'd0, value} << SAMPLE_W);
+      end
+    end
+  endfunction
+
+  function integer wide_bit_length;
+    input [63:0] value;
+    integer position;
+    begin
+      wide_bit_length = 0;
+      for (position = 0; position < 64; position = position + 1) begin
+        if (value[position]) wide_bit_length = position + 1;
+      end
+    end
+  endfunction
+
   localparam integer SLOT_W = LANE_W + 1;
   localparam integer CANDIDATES = (BACK_BLOCKS + 1) * SLOTS;
   localparam integer COEF_W = bit_length(largest_tap(HALF)) + 1;
@@ -85,7 +112,8 @@ module mk_gsi_agsi #(
   localparam integer PRODUCT_W = COEF_W + DIFF_W;
   localparam integer DIST_W = bit_length((BACK_BLOCKS + 1) * LANE_COUNT);
   localparam integer ROM_SIZE = 1 << DIST_W;
-  localparam integer SUM_W = PRODUCT_W + bit_length(2 * CANDIDATES + 2) + 1;
+  localparam integer BOUND_W = wide_bit_length(sum_bound(HALF)) + 1;
+  localparam integer SUM_W = (BOUND_W > PRODUCT_W) ? BOUND_W : PRODUCT_W + 1;
   localparam integer QUOTIENT_W = SUM_W - FRAC;
 
   function [ROM_SIZE*TAP_W-1:0] distance_rom;

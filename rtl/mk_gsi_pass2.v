@@ -23,16 +23,24 @@ module mk_gsi_pass2 #(
     parameter         [(2*TABLE_HALF+1)*TAP_W-1:0] BAND_C3    = 0
 ) (
     input  wire                       clk,
-    // window and model, X[n-HALF] to X[n+HALF] without X[n]
-    input  wire [2*HALF*SAMPLE_W-1:0] s_window,
+    // model, one clock ahead of the window
     input  wire                       s_model,
-    // lane terms, two clocks later
-    input  wire [         HINV_W-1:0] s_hinv,
-    input  wire [          HP1_W-1:0] s_hp1,
-    input  wire [          HP2_W-1:0] s_hp2,
-    input  wire [          HP3_W-1:0] s_hp3,
+    // window, X[n-HALF] to X[n+HALF] without X[n]
+    input  wire [2*HALF*SAMPLE_W-1:0] s_window,
+    // bank select, with the window
+    input  wire                       s_bank,
+    // lane terms of both banks, one clock after the window
+    input  wire [         HINV_W-1:0] s_hinv_a,
+    input  wire [         HINV_W-1:0] s_hinv_b,
+    input  wire [          HP1_W-1:0] s_hp1_a,
+    input  wire [          HP1_W-1:0] s_hp1_b,
+    input  wire [          HP2_W-1:0] s_hp2_a,
+    input  wire [          HP2_W-1:0] s_hp2_b,
+    input  wire [          HP3_W-1:0] s_hp3_a,
+    input  wire [          HP3_W-1:0] s_hp3_b,
+    // sample y, two clocks after the window
     input  wire [       SAMPLE_W-1:0] s_y,
-    // two clocks after the lane terms
+    // four clocks after the window
     output reg  [       SAMPLE_W-1:0] m_x,
     output reg                        m_clip
 );
@@ -43,6 +51,20 @@ module mk_gsi_pass2 #(
   localparam integer P3_W = HP3_W + V_W;
   localparam integer T_W = ((HY_W + Y_SHIFT > P1_W) ? HY_W + Y_SHIFT : P1_W) + 2;
   localparam integer QUOTIENT_W = T_W - HP_FRAC;
+
+  // ---------------------------------------------------------------------------
+  // Lane copies of the tag selects
+  // ---------------------------------------------------------------------------
+  // Every lane registers its own model and bank select, because a single
+  // register would drive the row multiplexers of all 48 trees. The full-size
+  // synthesis keeps the lane as a module, so the copies are not merged.
+  reg model_reg;
+  reg bank_reg;
+
+  always @(posedge clk) begin
+    model_reg <= s_model;
+    bank_reg  <= s_bank;
+  end
 
   // ---------------------------------------------------------------------------
   // Subfilters, two clocks
@@ -65,7 +87,7 @@ module mk_gsi_pass2 #(
   ) filter_1_i (
       .clk      (clk),
       .s_samples(s_window),
-      .s_table  (s_model),
+      .s_table  (model_reg),
       .m_value  (v1),
       .m_clip   ()
   );
@@ -82,7 +104,7 @@ module mk_gsi_pass2 #(
   ) filter_2_i (
       .clk      (clk),
       .s_samples(s_window),
-      .s_table  (s_model),
+      .s_table  (model_reg),
       .m_value  (v2),
       .m_clip   ()
   );
@@ -99,12 +121,27 @@ module mk_gsi_pass2 #(
   ) filter_3_i (
       .clk      (clk),
       .s_samples(s_window),
-      .s_table  (s_model),
+      .s_table  (model_reg),
       .m_value  (v3),
       .m_clip   ()
   );
 
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Lane terms of the selected bank
+  // ---------------------------------------------------------------------------
+  reg [HINV_W-1:0] hinv_reg;
+  reg [ HP1_W-1:0] hp1_reg;
+  reg [ HP2_W-1:0] hp2_reg;
+  reg [ HP3_W-1:0] hp3_reg;
+
+  always @(posedge clk) begin
+    hinv_reg <= bank_reg ? s_hinv_b : s_hinv_a;
+    hp1_reg  <= bank_reg ? s_hp1_b : s_hp1_a;
+    hp2_reg  <= bank_reg ? s_hp2_b : s_hp2_a;
+    hp3_reg  <= bank_reg ? s_hp3_b : s_hp3_a;
+  end
 
   // ---------------------------------------------------------------------------
   // Products
@@ -115,10 +152,10 @@ module mk_gsi_pass2 #(
   reg signed [P3_W-1:0] p3_reg;
 
   always @(posedge clk) begin
-    hy_reg <= $signed(s_hinv) * $signed(s_y);
-    p1_reg <= $signed(s_hp1) * $signed(v1);
-    p2_reg <= $signed(s_hp2) * $signed(v2);
-    p3_reg <= $signed(s_hp3) * $signed(v3);
+    hy_reg <= $signed(hinv_reg) * $signed(s_y);
+    p1_reg <= $signed(hp1_reg) * $signed(v1);
+    p2_reg <= $signed(hp2_reg) * $signed(v2);
+    p3_reg <= $signed(hp3_reg) * $signed(v3);
   end
 
   // ---------------------------------------------------------------------------

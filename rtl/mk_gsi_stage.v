@@ -329,22 +329,8 @@ module mk_gsi_stage #(
   wire [P2_BLOCKS*BLOCK_W-1:0] p2_window;
   wire [BLOCK_W-1:0] x_prime;
   wire [LANE_COUNT-1:0] x_prime_clip;
-  wire p2_model = tag_hist_reg[AT_P2A*TAG_W+TAG_MODEL];
-  wire p2_bank = tag_hist_reg[(AT_P2C-1)*TAG_W+TAG_BANK];
-
-  // Lane terms of the bank named in the tag, registered so that the products
-  // start from flops rather than from the bank ports.
-  reg [LANE_COUNT*HINV_W-1:0] hinv_reg;
-  reg [LANE_COUNT*HP1_W-1:0] hp1_reg;
-  reg [LANE_COUNT*HP2_W-1:0] hp2_reg;
-  reg [LANE_COUNT*HP3_W-1:0] hp3_reg;
-
-  always @(posedge clk) begin
-    hinv_reg <= p2_bank ? bank_b_hinv : bank_a_hinv;
-    hp1_reg  <= p2_bank ? bank_b_hp1 : bank_a_hp1;
-    hp2_reg  <= p2_bank ? bank_b_hp2 : bank_a_hp2;
-    hp3_reg  <= p2_bank ? bank_b_hp3 : bank_a_hp3;
-  end
+  wire p2_model = tag_hist_reg[(AT_P2A-1)*TAG_W+TAG_MODEL];
+  wire p2_bank = tag_hist_reg[AT_P2A*TAG_W+TAG_BANK];
 
   genvar block;
   generate
@@ -385,12 +371,17 @@ module mk_gsi_stage #(
           .BAND_C3   (VDF_B_C3)
       ) pass2_i (
           .clk     (clk),
-          .s_window(window),
           .s_model (p2_model),
-          .s_hinv  (hinv_reg[lane_index*HINV_W+:HINV_W]),
-          .s_hp1   (hp1_reg[lane_index*HP1_W+:HP1_W]),
-          .s_hp2   (hp2_reg[lane_index*HP2_W+:HP2_W]),
-          .s_hp3   (hp3_reg[lane_index*HP3_W+:HP3_W]),
+          .s_window(window),
+          .s_bank  (p2_bank),
+          .s_hinv_a(bank_a_hinv[lane_index*HINV_W+:HINV_W]),
+          .s_hinv_b(bank_b_hinv[lane_index*HINV_W+:HINV_W]),
+          .s_hp1_a (bank_a_hp1[lane_index*HP1_W+:HP1_W]),
+          .s_hp1_b (bank_b_hp1[lane_index*HP1_W+:HP1_W]),
+          .s_hp2_a (bank_a_hp2[lane_index*HP2_W+:HP2_W]),
+          .s_hp2_b (bank_b_hp2[lane_index*HP2_W+:HP2_W]),
+          .s_hp3_a (bank_a_hp3[lane_index*HP3_W+:HP3_W]),
+          .s_hp3_b (bank_b_hp3[lane_index*HP3_W+:HP3_W]),
           .s_y     (y_hist_reg[AT_P2C*BLOCK_W+lane_index*X_W+:X_W]),
           .m_x     (x_prime[lane_index*X_W+:X_W]),
           .m_clip  (x_prime_clip[lane_index])

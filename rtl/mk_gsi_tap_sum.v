@@ -38,56 +38,121 @@ module mk_gsi_tap_sum #(
     end
   endfunction
 
-  // Shift of digit 'number', or -1. Bit 8 marks a negative digit.
-  function integer digit_of;
+  // Digits of one sign as a bit mask of their shifts
+  function [31:0] digit_mask;
     input integer value;
-    input integer number;
+    input integer negative;
     integer remaining;
+    integer position;
+    begin
+      digit_mask = 32'd0;
+      remaining  = value;
+      for (position = 0; position < 32; position = position + 1) begin
+        if (remaining[0]) begin
+          if (remaining[1]) begin
+            if (negative != 0) digit_mask[position] = 1'b1;
+            remaining = remaining + 1;
+          end else begin
+            if (negative == 0) digit_mask[position] = 1'b1;
+            remaining = remaining - 1;
+          end
+        end
+        remaining = remaining >>> 1;
+      end
+    end
+  endfunction
+
+  function integer bit_count;
+    input [31:0] mask;
+    integer position;
+    begin
+      bit_count = 0;
+      for (position = 0; position < 32; position = position + 1) begin
+        bit_count = bit_count + mask[position];
+      end
+    end
+  endfunction
+
+  // Position of set bit 'number', or -1
+  function integer nth_bit;
+    input [31:0] mask;
+    input integer number;
     integer position;
     integer found;
     begin
-      digit_of  = -1;
-      remaining = value;
-      found     = 0;
+      nth_bit = -1;
+      found   = 0;
       for (position = 0; position < 32; position = position + 1) begin
-        if (remaining[0]) begin
-          if (found == number) digit_of = position + (remaining[1] ? 256 : 0);
+        if (mask[position]) begin
+          if (found == number) nth_bit = position;
           found = found + 1;
-          if (remaining[1]) remaining = remaining + 1;
-          else remaining = remaining - 1;
         end
-        remaining = remaining >>> 1;
       end
     end
   endfunction
 
-  function integer digit_count;
+  // Tap of each sample
+  function integer distance_of;
+    input integer sample_index;
+    begin
+      distance_of = (sample_index < HALF) ? HALF - sample_index : HALF - sample_index - 1;
+    end
+  endfunction
+
+  // A digit held by both tables is added without a multiplexer. The other
+  // digits of the two tables are paired in shift order on shared rows.
+  function [31:0] shared_mask;
+    input integer value_0;
+    input integer value_1;
+    begin
+      shared_mask = (digit_mask(value_0, 0) & digit_mask(value_1, 0)) |
+          (digit_mask(value_0, 1) & digit_mask(value_1, 1));
+    end
+  endfunction
+
+  function [31:0] own_mask;
     input integer value;
-    integer remaining;
+    input integer other;
+    begin
+      own_mask = (digit_mask(value, 0) | digit_mask(value, 1)) & ~shared_mask(value, other);
+    end
+  endfunction
+
+  function integer tap_rows;
+    input integer value_0;
+    input integer value_1;
+    integer count_0;
+    integer count_1;
+    begin
+      count_0 = bit_count(own_mask(value_0, value_1));
+      count_1 = bit_count(own_mask(value_1, value_0));
+      tap_rows = bit_count(shared_mask(value_0, value_1)) +
+          ((count_0 > count_1) ? count_0 : count_1);
+    end
+  endfunction
+
+  function integer rows_before;
+    input integer limit;
     integer position;
     begin
-      digit_count = 0;
-      remaining   = value;
-      for (position = 0; position < 32; position = position + 1) begin
-        if (remaining[0]) begin
-          digit_count = digit_count + 1;
-          if (remaining[1]) remaining = remaining + 1;
-          else remaining = remaining - 1;
-        end
-        remaining = remaining >>> 1;
+      rows_before = 0;
+      for (position = 0; position < limit; position = position + 1) begin
+        rows_before = rows_before +
+            tap_rows(tap_of(TAPS_0, distance_of(position)), tap_of(TAPS_1, distance_of(position)));
       end
     end
   endfunction
 
-  function integer max_digits;
-    input [(2*TABLE_HALF+1)*TAP_W-1:0] taps;
-    integer d;
+  function integer max_tap_rows;
+    input integer limit;
+    integer position;
+    integer count;
     begin
-      max_digits = 1;
-      for (d = -HALF; d <= HALF; d = d + 1) begin
-        if (d != 0 && digit_count(tap_of(taps, d)) > max_digits) begin
-          max_digits = digit_count(tap_of(taps, d));
-        end
+      max_tap_rows = 1;
+      for (position = 0; position < limit; position = position + 1) begin
+        count =
+            tap_rows(tap_of(TAPS_0, distance_of(position)), tap_of(TAPS_1, distance_of(position)));
+        if (count > max_tap_rows) max_tap_rows = count;
       end
     end
   endfunction
@@ -162,10 +227,8 @@ module mk_gsi_tap_sum #(
           TAPS_1)) << (SAMPLE_W - 1)) + (64'd1 << (ROUND_SHIFT - 1))
   ) + 1;
   localparam integer QUOTIENT_W = SUM_W - ROUND_SHIFT;
-  localparam integer DIGITS_0 = max_digits(TAPS_0);
-  localparam integer DIGITS_1 = max_digits(TAPS_1);
-  localparam integer DIGITS = (DIGITS_0 > DIGITS_1) ? DIGITS_0 : DIGITS_1;
-  localparam integer ROWS = 2 * HALF * DIGITS + 1;
+  localparam integer DIGITS = max_tap_rows(2 * HALF);
+  localparam integer ROWS = rows_before(2 * HALF) + 1;
   localparam [63:0] OFFSET_0 = offset_row(TAPS_0);
   localparam [63:0] OFFSET_1 = offset_row(TAPS_1);
 
@@ -180,9 +243,17 @@ module mk_gsi_tap_sum #(
   genvar index;
   generate
     for (j = 0; j < 2 * HALF; j = j + 1) begin : g_tap
-      localparam integer D = (j < HALF) ? HALF - j : HALF - j - 1;
-      localparam integer VALUE_0 = tap_of(TAPS_0, D);
-      localparam integer VALUE_1 = tap_of(TAPS_1, D);
+      localparam integer VALUE_0 = tap_of(TAPS_0, distance_of(j));
+      localparam integer VALUE_1 = tap_of(TAPS_1, distance_of(j));
+      localparam [31:0] SHARED = shared_mask(VALUE_0, VALUE_1);
+      localparam [31:0] SHARED_MINUS = SHARED & digit_mask(VALUE_0, 1);
+      localparam [31:0] OWN_0 = own_mask(VALUE_0, VALUE_1);
+      localparam [31:0] OWN_1 = own_mask(VALUE_1, VALUE_0);
+      localparam [31:0] MINUS_0 = digit_mask(VALUE_0, 1);
+      localparam [31:0] MINUS_1 = digit_mask(VALUE_1, 1);
+      localparam integer SHARED_ROWS = bit_count(SHARED);
+      localparam integer TAP_ROWS = tap_rows(VALUE_0, VALUE_1);
+      localparam integer BASE = rows_before(j);
       wire [SAMPLE_W-1:0] sample = s_samples[j*SAMPLE_W+:SAMPLE_W];
 
       // A positive digit adds the sample with its sign bit flipped, a negative
@@ -191,26 +262,33 @@ module mk_gsi_tap_sum #(
       wire [SAMPLE_W-1:0] minus = {sample[SAMPLE_W-1], ~sample[SAMPLE_W-2:0]};
 
       for (index = 0; index < DIGITS; index = index + 1) begin : g_digit
-        localparam integer DIGIT_0 = digit_of(VALUE_0, index);
-        localparam integer DIGIT_1 = digit_of(VALUE_1, index);
-        wire [SUM_W-1:0] row_0;
-        wire [SUM_W-1:0] row_1;
+        if (index < SHARED_ROWS) begin : g_shared
+          localparam integer SHIFT = nth_bit(SHARED, index);
 
-        if (DIGIT_0 >= 0) begin : g_row_0
-          assign row_0 = {{(SUM_W - SAMPLE_W) {1'b0}}, (DIGIT_0 >= 256) ? minus : plus}
-              << (DIGIT_0 % 256);
-        end else begin : g_zero_0
-          assign row_0 = {SUM_W{1'b0}};
+          assign rows[(BASE+index)*SUM_W+:SUM_W] =
+              {{(SUM_W - SAMPLE_W) {1'b0}}, SHARED_MINUS[SHIFT] ? minus : plus} << SHIFT;
+        end else if (index < TAP_ROWS) begin : g_paired
+          localparam integer SHIFT_0 = nth_bit(OWN_0, index - SHARED_ROWS);
+          localparam integer SHIFT_1 = nth_bit(OWN_1, index - SHARED_ROWS);
+          wire [SUM_W-1:0] row_0;
+          wire [SUM_W-1:0] row_1;
+
+          if (SHIFT_0 >= 0) begin : g_row_0
+            assign row_0 = {{(SUM_W - SAMPLE_W) {1'b0}}, MINUS_0[SHIFT_0] ? minus : plus}
+                << SHIFT_0;
+          end else begin : g_zero_0
+            assign row_0 = {SUM_W{1'b0}};
+          end
+
+          if (SHIFT_1 >= 0) begin : g_row_1
+            assign row_1 = {{(SUM_W - SAMPLE_W) {1'b0}}, MINUS_1[SHIFT_1] ? minus : plus}
+                << SHIFT_1;
+          end else begin : g_zero_1
+            assign row_1 = {SUM_W{1'b0}};
+          end
+
+          assign rows[(BASE+index)*SUM_W+:SUM_W] = s_table ? row_1 : row_0;
         end
-
-        if (DIGIT_1 >= 0) begin : g_row_1
-          assign row_1 = {{(SUM_W - SAMPLE_W) {1'b0}}, (DIGIT_1 >= 256) ? minus : plus}
-              << (DIGIT_1 % 256);
-        end else begin : g_zero_1
-          assign row_1 = {SUM_W{1'b0}};
-        end
-
-        assign rows[(j*DIGITS+index)*SUM_W+:SUM_W] = s_table ? row_1 : row_0;
       end
     end
   endgenerate

@@ -37,6 +37,7 @@ PAD_BLOCKS = 16
 SETS = [
     ("mixed", 11, 3000, (1700, 1)),
     ("saturate", 23, 2000, (900, 3)),
+    ("rounding", 37, 600, (0, 0)),
 ]
 
 
@@ -236,6 +237,88 @@ def make_stimulus(rng, cycles, reset, cfg):
 
 
 # -----------------------------------------------------------------------------
+# Directed set: aGSI sums one LSB below a rounding step
+# -----------------------------------------------------------------------------
+def pass1_sum(xs, m, half, taps):
+    return sum(taps[half + d] * int(xs[m - d]) for d in range(-half, half + 1) if d)
+
+
+def place_below_step(xs, reserved, n, half, taps):
+    """Choose one earlier reserved sample so that rnd(Rg*2^20 + A, 20) of the
+    reserved sample n sits one LSB below its next step, so that a sum one LSB
+    larger rounds up. Return the chosen sample or None."""
+    earlier = [j for j in reserved if n - half <= j < n]
+    values = np.arange(-2**16, 2**16, dtype=np.int64)
+    for chosen in [j for j in earlier if taps[half + n - j] % 2]:
+        old = int(xs[chosen])
+        xs[chosen] = 0
+
+        def pass1(m):
+            base = pass1_sum(xs, m, half, taps) + 0 * values
+            if m != chosen and abs(m - chosen) <= half:
+                base = base + taps[half + m - chosen] * values
+            return sat(rnd(base, 20), X_W)[0]
+
+        correction = 0 * values
+        for j in earlier:
+            sample = values if j == chosen else int(xs[j])
+            correction = correction + taps[half + n - j] * (pass1(j) - sample)
+        rg = pass1(n)
+        r = (rg * 2**20 + correction + 2**19) >> 20
+        hit = ((correction + 2**19) % 2**20 == 2**20 - 1) & (np.abs(r) < 2**16)
+        if hit.any():
+            found = np.flatnonzero(hit)
+            xs[chosen] = values[found[np.argmin(np.abs(values[found] - old))]]
+            return chosen
+        xs[chosen] = old
+    return None
+
+
+def make_rounding_stimulus(rng, cycles, reset, cfg):
+    """aGSI at Msigma 7 on smooth input, with reserved samples placed so that
+    their aGSI sums lie one LSB below a rounding step."""
+    lanes = cfg.lanes
+    rst_n = np.ones(cycles, dtype=np.int64)
+    rst_n[:4] = 0
+    tag_base = (1 << TAG_VALID) | (1 << TAG_FORM) | (6 << TAG_ITER_LSB)
+    bank = np.zeros((4, lanes), dtype=np.int64)
+    bank[0] = rng.integers(int(0.9 * 2**18), int(1.1 * 2**18), lanes)
+    for row, width in ((1, HP1_W), (2, HP2_W), (3, HP3_W)):
+        limit = 2**(width - 5)
+        bank[row] = rng.integers(-limit, limit, lanes)
+
+    samples = cycles * lanes
+    n = np.arange(samples)
+    phases = rng.uniform(0, 2 * np.pi, 3)
+    freqs = rng.uniform(0.02, 0.45, 3) * np.pi
+    smooth = sum(a * np.cos(f * n + p) for a, f, p in zip((0.3, 0.2, 0.1), freqs, phases))
+    xs = np.round(smooth * 2**16).astype(np.int64)
+    xs[:4 * lanes] = 0
+    reserved = [m for m in range(4 * lanes, samples) if m % 7 == 0]
+
+    # Targets far enough apart that their windows never overlap
+    taps = [int(v) for v in centre(COEF.LPF_Q, cfg.lpf_half)]
+    placed = 0
+    spacing = 4 * cfg.lpf_half + 16
+    target = 8 * cfg.lpf_half + 8 * lanes
+    while target < samples - 2 * cfg.lpf_half - 20 * lanes:
+        n_res = target - target % 7
+        if place_below_step(xs, reserved, n_res, cfg.lpf_half, taps) is not None:
+            placed += 1
+        target += spacing
+    print(f"rounding_{cfg.name}: {placed} aGSI sums placed one LSB below a rounding step")
+
+    tags = np.zeros(cycles, dtype=object)
+    x = xs.reshape(cycles, lanes)
+    y = np.clip(x + rng.integers(-2**12, 2**12, (cycles, lanes)), -2**17, 2**17 - 1)
+    for t in range(cycles):
+        mask = sum(1 << lane for lane in range(lanes) if (lanes * t + lane) % 7 == 0)
+        tags[t] = tag_base | (mask << TAG_RES_LSB)
+    banks = [np.broadcast_to(bank, (cycles, 4, lanes)).copy() for _ in range(2)]
+    return rst_n, tags, x, y, banks
+
+
+# -----------------------------------------------------------------------------
 # Stage equations over one reset epoch
 # -----------------------------------------------------------------------------
 def stage_epoch(first, last, tags, x, y, banks, stage, cfg):
@@ -367,7 +450,8 @@ def write_words(path, words, bits):
 def write_set(build, name, seed, cycles, reset, cfg):
     lanes = cfg.lanes
     rng = np.random.default_rng(seed)
-    rst_n, tags, x, y, banks = make_stimulus(rng, cycles, reset, cfg)
+    maker = make_rounding_stimulus if name == "rounding" else make_stimulus
+    rst_n, tags, x, y, banks = maker(rng, cycles, reset, cfg)
     expected = expected_stream(rst_n, tags, x, y, banks, STAGE, cfg)
 
     name = f"{name}_{cfg.name}"

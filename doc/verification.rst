@@ -420,6 +420,32 @@ not reached.
      - ``valid_gap``, ``backpressure``
    * - iterations i, form f, model m
      - ``target4_latency`` (all 28 settings)
+   * - guard event reject on a beat
+     - ``target3_robustness``
+   * - guard event out of band on a beat
+     - ``target3_robustness``, ``guard_oob_startup``
+   * - guard event rollback on a beat
+     - ``guard_rollback``, ``guard_divergence``
+   * - guard event acquisition on a beat
+     - every test
+   * - guard acquisition exit after reset
+     - ``guard_startup``
+   * - guard acquisition entry on a model change
+     - ``guard_startup``
+   * - guard acquisition restart on consecutive outliers
+     - ``guard_reacquire``
+   * - guard out-of-band flag at start-up
+     - ``guard_oob_startup``
+   * - guard rollback with updates in flight
+     - ``guard_rollback``
+   * - guard rollback with a common trim error
+     - ``guard_rollback_trim``
+   * - guard step backoff after a divergence
+     - ``guard_divergence``
+   * - guard step backoff recovered
+     - ``guard_divergence``
+   * - guard clean windows under drift
+     - ``guard_drift``
 
 5. Results
 ==========

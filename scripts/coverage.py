@@ -5,7 +5,7 @@
 """Line, branch and cover-point coverage of the RTL over every testbench run."""
 
 import argparse
-import copy
+import json
 import re
 import shlex
 import shutil
@@ -18,13 +18,6 @@ ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "scripts"))
 import run_tests as runner  # noqa: E402
 
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
-
-# The tap sums and the cosine table hold about 20,000 of the 25,000 point
-# instances of the top-level build and more than triple its compile time, so
-# the top-level build leaves them out. Their figures come from the unit
-# testbenches.
-TOP_UNINSTRUMENTED = ["rtl/mk_gsi_tap_sum.v", "rtl/mk_cos_table.vh"]
 # the requirement's least share of line points and of branch points
 LIMIT_PERCENT = 90.0
 EXCLUSIONS = ROOT / "dv/coverage_exclusions.txt"
@@ -50,48 +43,24 @@ class CoverageError(Exception):
 # Instrumented runs through run_tests.py
 # -----------------------------------------------------------------------------
 def data_file(build, group, test):
-    run_name = test.name.split(".", 1)[1] if "." in test.name else "run"
-    return build / group.name / f"{run_name}.dat"
+    return runner.coverage_file(build, group, test)
 
 
-def instrument(build):
-    """Add the coverage flags and a data file per run to run_tests.py."""
-    runner.VERILATOR_FLAGS = runner.VERILATOR_FLAGS + COVERAGE_FLAGS
-    plain_build_sim = runner.build_sim
+def instrument():
+    """Record every simulation run that run_tests.py makes."""
     plain_run_sim = runner.run_sim
 
-    # Builds run in threads, so the top-level build gets its configuration
-    # through its own file list rather than through the shared flags.
-    def build_sim(group, *rest, **options):
-        if group.name == "top" and TOP_UNINSTRUMENTED:
-            folder = build / group.name
-            folder.mkdir(parents=True, exist_ok=True)
-            config = folder / "coverage.vlt"
-            config.write_text("`verilator_config\n" + "".join(
-                f'coverage_off -file "{name}"\n' for name in TOP_UNINSTRUMENTED))
-            file_list = folder / "coverage.f"
-            file_list.write_text(f"// {group.tb_file.name} and its sources, coverage off in "
-                                 f"{len(TOP_UNINSTRUMENTED)} files\n"
-                                 f"-f {group.file_list.relative_to(ROOT)}\n{config.resolve()}\n")
-            group = copy.copy(group)
-            group.file_list = file_list
-        return plain_build_sim(group, *rest, **options)
-
-    def run_sim(group, test, build_dir, *rest, **options):
+    def run_sim(group, test, *rest, **options):
         RAN.append((group, test))
-        data = data_file(build_dir, group, test)
-        data.unlink(missing_ok=True)
-        test.plusargs = test.plusargs + [f"+verilator+coverage+file+{data.resolve()}"]
-        plain_run_sim(group, test, build_dir, *rest, **options)
+        plain_run_sim(group, test, *rest, **options)
 
-    runner.build_sim = build_sim
     runner.run_sim = run_sim
 
 
 def run_suite(args, build):
-    instrument(build)
+    instrument()
     argv = ["run_tests.py", "--build", str(build), "--seed", str(args.seed),
-            "--python", args.python, "--select", args.select,
+            "--python", args.python, "--select", args.select, "--coverage",
             "--timeout", str(args.timeout), "--build-timeout", str(args.build_timeout)]
     if args.jobs:
         argv += ["--jobs", str(args.jobs)]
@@ -100,6 +69,35 @@ def run_suite(args, build):
         return runner.main()
     finally:
         sys.argv = saved
+
+
+def earlier_runs(folder, select):
+    """Runs of an earlier coverage build of make test, or None with the reason."""
+    results_path = folder / "results.json"
+    if not results_path.is_file():
+        return None, f"{runner.rel(results_path)} is missing"
+    stamp = results_path.stat().st_mtime
+    for source in ("rtl", "dv", "scripts/run_tests.py"):
+        for path in [ROOT / source] + list((ROOT / source).rglob("*")):
+            if path.is_file() and path.stat().st_mtime > stamp and "__pycache__" not in path.parts:
+                return None, f"{runner.rel(path)} is newer than the test results"
+    results = json.loads(results_path.read_text())
+    patterns = [p for p in re.split(r"[,\s]+", select) if p]
+    groups = runner.collect(sys.executable)
+    wanted = [t for g in groups if g.kind == "sim" for t in g.tests
+              if runner.selected(t.name, patterns)]
+    runs = []
+    for test in wanted:
+        entry = results.get(test.name)
+        if entry is None:
+            return None, f"{test.name} did not run"
+        if entry.get("coverage") is None:
+            return None, f"{test.name} ran without coverage"
+        if entry["status"] != "PASS" and not entry["known"]:
+            return None, f"{test.name} failed"
+        test.log = ROOT / entry["log"] if entry["log"] else None
+        runs.append((test.group, test))
+    return runs, ""
 
 
 def reuse_runs(build):
@@ -446,6 +444,8 @@ def main():
                         help="builds side by side, passed to run_tests.py when given")
     parser.add_argument("--no-run", action="store_true",
                         help="report from the data of the last run without running anything")
+    parser.add_argument("--from", dest="reuse", default="",
+                        help="build folder of a make test coverage run to take the runs from")
     args = parser.parse_args()
 
     start = time.monotonic()
@@ -466,10 +466,22 @@ def main():
         return 1
 
     # Runs
-    if args.no_run:
+    runs, reason = None, ""
+    data_root = build
+    if args.reuse:
+        folder = Path(args.reuse)
+        folder = folder if folder.is_absolute() else ROOT / folder
+        runs, reason = earlier_runs(folder, args.select)
+    if runs is not None:
+        RAN.extend(runs)
+        data_root = folder
+        print(f"the {len(runs)} runs of {runner.rel(folder)} are taken, none is run again")
+    elif args.no_run:
         reuse_runs(build)
         print("NOTE: --no-run, so the figures come from an earlier run and no test was run now")
     else:
+        if args.reuse:
+            print(f"the runs of {args.reuse} cannot be taken ({reason}), so they run now")
         for old in build.glob("*/*.dat"):
             old.unlink()
         if run_suite(args, build) != 0:
@@ -481,7 +493,7 @@ def main():
     # Merge
     data = []
     for group, test in RAN:
-        path = data_file(build, group, test)
+        path = data_file(data_root, group, test)
         if path.is_file():
             data.append(path)
         else:

@@ -121,24 +121,25 @@ def adc_quantize(y, bits=ADC_BITS):
     return code / full
 
 
-def plant(signal, count, alpha, beta, phi, model="timing", bits=None):
+def plant(signal, count, alpha, beta, phi, model="timing", bits=None, response=None):
     """Sixteen sub-ADC outputs y[n] and the ideal samples x[n], n = 0..count-1.
 
     Sub-ADC k = n mod 16 samples at (n - phi_k) T in the timing model, or
     through F(e^jw, phi_k) of the bandwidth model, then applies offset and
-    gain: y = alpha_k + (1 + beta_k) * sample.
+    gain: y = alpha_k + (1 + beta_k) * sample. A response(w, phi) given
+    replaces F.
     """
     n = np.arange(count)
     lane = n % LANES
     x = signal.at(n)
     sampled = np.zeros(count)
+    response = response or design_coeffs.bandwidth_response
     for k in range(LANES):
         sel = lane == k
         if model == "timing":
             sampled[sel] = signal.at(n[sel] - phi[k])
         else:
-            sampled[sel] = signal.filtered(
-                n[sel], lambda w, p=phi[k]: design_coeffs.bandwidth_response(w, p))
+            sampled[sel] = signal.filtered(n[sel], lambda w, p=phi[k]: response(w, p))
     y = alpha[lane] + (1.0 + beta[lane]) * sampled
     if bits:
         y = adc_quantize(y, bits)

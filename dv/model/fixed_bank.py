@@ -109,6 +109,10 @@ class ParameterBank:
     def active_model(self):
         return self.banks[self.active].model
 
+    def active_snapshot(self):
+        bank = self.banks[self.active]
+        return bank.alpha, bank.beta, bank.phi
+
     def busy(self, cycle):
         return self.commit is not None and cycle > self.commit["start"]
 
@@ -140,20 +144,24 @@ class ParameterBank:
     # -------------------------------------------------------------------------
     # One cycle; returns the manual load and whether the bank flips at its end
     # -------------------------------------------------------------------------
-    def step(self, cycle, cfg, cmd_commit, est_state):
+    def step(self, cycle, cfg, cmd_commit, est_state, rollback=None):
         mode = cfg["mode"]
         interval = max(cfg["commit_interval"], MIN_INTERVAL)
         busy = self.busy(cycle)
 
-        start = self.pending and not busy and self.holdoff == 0
+        start = self.pending and not busy and self.holdoff == 0 and rollback is None
         last_model = self.commit["model"] if busy else self.active_model()
         timer_request = mode == MODE_AUTO and self.timer + 1 >= interval
         model_request = cfg["model"] != last_model and not start
-        request = timer_request or cmd_commit or model_request
+        request = timer_request or cmd_commit or model_request or rollback is not None
 
         load = None
         flip = False
-        if start:
+        if rollback is not None:
+            load = tuple(list(values) for values in rollback)
+            if self.commit is not None:
+                flip = self.advance_commit(cycle)
+        elif start:
             load = self.start_commit(cycle, cfg, est_state)
         elif self.commit is not None:
             flip = self.advance_commit(cycle)

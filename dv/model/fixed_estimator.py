@@ -34,6 +34,9 @@ CANCEL_LAST = 15
 
 SEED = [(2 ** 19 + 257 + 2 * j) // (514 + 4 * j) for j in range(128)]
 
+# round(pi * 2^13), residual phase to an angle of LSB 2^-24 rad
+RESIDUAL_RADIANS = 25736
+
 TIMING_TAPS = [tables.VDF_T_C1, tables.VDF_T_C2, tables.VDF_T_C3]
 BANDWIDTH_TAPS = [tables.EST_B_C0, tables.EST_B_C1, tables.EST_B_C2, tables.EST_B_C3]
 
@@ -54,6 +57,18 @@ def sat_value(value, width):
     return value
 
 
+def corrected_phasor(phase):
+    """cf and sf of a 32-bit tap phase, table value and first-order residual."""
+    index = idx(phase)
+    residual = phase & 0xFFFFF
+    if residual >= 1 << 19:
+        residual -= 1 << 20
+    angle = rnd(residual * RESIDUAL_RADIANS, 20)
+    cosine = cos_t(index)
+    sine = sin_t(index)
+    return cosine - rnd(sine * angle, 24), sine + rnd(cosine * angle, 24)
+
+
 def subfilter_response(taps, freq):
     """GR and GI of one subfilter at phase step freq."""
     half = len(taps) // 2
@@ -61,9 +76,9 @@ def subfilter_response(taps, freq):
     imag = 0
     for position, tap in enumerate(taps):
         d = position - half
-        index = idx((-d * freq) % (1 << 32))
-        real += tap * cos_t(index)
-        imag += tap * sin_t(index)
+        cosine, sine = corrected_phasor((-d * freq) % (1 << 32))
+        real += tap * cosine
+        imag += tap * sine
     return sat_value(rnd(real, 19), 22), sat_value(rnd(imag, 19), 22)
 
 
@@ -120,7 +135,7 @@ def loop_update(u, code, alpha, beta, phi, phi2, phi3, steps):
             phi + rnd(error * steps[2], 18)]
     limits = (ALPHA_LIMIT, BETA_LIMIT, PHI_LIMIT)
     new = [clamp(value, limit) for value, limit in zip(sums, limits)]
-    return new, new != sums
+    return new, new != sums, error
 
 
 # -----------------------------------------------------------------------------
@@ -141,6 +156,8 @@ class Estimator:
         self.writes = {}
         self.increments = {}
         self.sweep_id = 0
+        self.guard = None
+        self.tested = []
 
     # Status in a cycle
     def busy(self, cycle):
@@ -190,6 +207,11 @@ class Estimator:
         while self.slots and self.slots[0]["t0"] + LOOP_READ == cycle:
             self.loop_read(cycle, self.slots.popleft())
 
+        # Residual test of mk_guard, ahead of the write-backs of this cycle
+        if self.guard is not None:
+            loads = self.loads + ([cycle] if load is not None else [])
+            self.tested = self.guard.residual_test(cycle, cfg, loads)
+
         # End of cycle writes, the load last because it follows write-backs
         for action in self.writes.pop(cycle, []):
             action()
@@ -224,7 +246,8 @@ class Estimator:
             self.slots.append({
                 "t0": t0, "lane": k, "code": slot["code"],
                 "u": reference_terms(self.gains, cfg["trim_amp"], slot["phase"]),
-                "mu": cfg["mu"], "zeta": cfg["zeta"], "lms": cfg["est_lms"],
+                "mu": cfg["mu"] >> (self.guard.backoff if self.guard else 0),
+                "zeta": cfg["zeta"], "lms": cfg["est_lms"],
             })
         self.ovr_history.append(export["ovr"] if export["valid"] else 0)
         return [(t0 - 2, 1)] if rejected else []
@@ -236,13 +259,17 @@ class Estimator:
             self.add(t0 + COUNT_BUSY, "busy_skip")
             return
         self.busy_until[k] = t0 + BUSY_LAST
-        new, clamped = loop_update(slot["u"], slot["code"], self.state[0][k], self.state[1][k],
-                                   self.state[2][k], self.phi2[k], self.phi3[k], slot["steps"])
+        new, clamped, error = loop_update(slot["u"], slot["code"], self.state[0][k],
+                                          self.state[1][k], self.state[2][k], self.phi2[k],
+                                          self.phi3[k], slot["steps"])
         phi2 = rnd(new[2] * new[2], 22)
         phi3 = rnd(phi2 * new[2], 22)
+        test = {"t0": t0, "lane": k, "ae": abs(error), "outlier": False}
+        if self.guard is not None:
+            self.guard.enqueue(t0, test)
 
         def write_back():
-            if self.cancelled(t0):
+            if self.cancelled(t0) or test["outlier"]:
                 return
             for field in range(3):
                 self.state[field][k] = new[field]
@@ -251,11 +278,11 @@ class Estimator:
                 self.add(t0 + COUNT_UPDATE, "clamp")
 
         def write_phi2():
-            if not self.cancelled(t0):
+            if not self.cancelled(t0) and not test["outlier"]:
                 self.phi2[k] = phi2
 
         def write_phi3():
-            if not self.cancelled(t0):
+            if not self.cancelled(t0) and not test["outlier"]:
                 self.phi3[k] = phi3
 
         self.schedule(t0 + WRITE_BACK, write_back)

@@ -309,4 +309,5 @@ def signal_path(codes, tags, bank, guard_events=None):
         "clip": clip & valid[:, None],
         "winv": winv & valid,
         "events": np.where(valid, events, 0),
+        "stage6": x,
     }

@@ -17,6 +17,7 @@ from . import fixed_regs as regs_map
 from .fixed_bank import DERIVED_FIELDS, ParameterBank
 from .fixed_estimator import Estimator
 from .fixed_front import CalSched, Ingest
+from .fixed_guard import EVT_OOB, IRQ_OOB, OOB_DATA, Guard, oob_monitor
 from .fixed_regs import RegisterFile, region_field, sign_extend
 from .fixed_signal import FIFO_DEPTH, LANES, LAT_AXIS, LAT_INGEST, LAT_TOTAL, signal_path
 
@@ -50,6 +51,13 @@ class Units:
             return len(top.fifo)
         if addr == regs_map.REG_OVR_STATUS:
             return top.ovr_sticky
+        if addr == regs_map.REG_RESIDUAL:
+            return top.guard.residual()
+        if addr == regs_map.REG_RESIDUAL_FLOOR:
+            return top.guard.floor
+        if addr == regs_map.REG_OOB_POWER:
+            top.oob_read = True
+            return top.oob_power(top.cycle)
         field = region_field(addr, regs_map.REG_LIVE_BASE)
         if field is not None:
             return sign_extend(top.estimator.state[field[1]][field[0]], 24)
@@ -72,6 +80,11 @@ class Top:
         self.ingest = Ingest()
         self.pbank = ParameterBank()
         self.estimator = Estimator()
+        self.guard = Guard()
+        self.estimator.guard = self.guard
+        self.oob = None
+        self.oob_read = False
+        self.trace = None
         self.units = Units(self)
         self.fifo = deque()
         self.overflow_flag = False
@@ -83,16 +96,47 @@ class Top:
         bits = self.pbank.active
         bits |= int(self.pbank.commit_pending(self.cycle)) << 1
         bits |= int(self.estimator.busy(self.cycle)) << 2
-        bits |= int(self.estimator.acquiring(self.cycle)) << 3
+        bits |= self.guard.acq << 3
         bits |= int(self.draining) << 4
         bits |= self.pbank.active_model() << 5
+        bits |= self.guard.good_valid << 6
+        bits |= self.guard.backoff << 7
+        bits |= self.oob_flag(self.cycle) << 10
         return bits
+
+    # Out-of-band monitor from the first pass over the run
+    def oob_power(self, cycle):
+        return int(self.oob[0][cycle]) if self.oob is not None else 0
+
+    def oob_flag(self, cycle):
+        return int(self.oob[1][cycle]) if self.oob is not None else 0
 
     # -------------------------------------------------------------------------
     # Whole run
     # -------------------------------------------------------------------------
-    def run(self, stim):
+    def run(self, stim, trace=False):
+        """Expected records and accepted beats of a run.
+
+        The out-of-band monitor reads the stage 6 output, which the model
+        computes after the cycle loop, so a run whose monitor flag rises or
+        whose OOB_POWER is read is run a second time with the monitor's
+        record of the first pass. The monitor never acts on the estimator.
+        """
+        records, beats = self.run_pass(stim, trace)
+        power, flag = self.oob_first
+        if flag.any() or self.oob_read:
+            self.__init__()
+            self.oob = (power, flag)
+            records, beats = self.run_pass(stim, trace)
+        return records, beats
+
+    def run_pass(self, stim, trace):
         cycles = stim.cycles
+        thresholds = []
+        if trace:
+            self.trace = {"writes": [], "tests": self.guard.log, "windows": self.guard.windows,
+                          "rollbacks": self.guard.loads, "acq": [], "backoff": []}
+            last_state = [list(values) for values in self.estimator.state]
         valid = []
         reserved = []
         ovr = []
@@ -172,7 +216,9 @@ class Top:
                 export = {"slots": slots.pop(export_cycle),
                           "valid": valid[export_cycle],
                           "ovr": ovr[export_cycle]}
-            load, flip = self.pbank.step(cycle, cfg, cmd_commit, self.estimator.state)
+            snapshot = self.pbank.active_snapshot()
+            rollback = self.guard.rollback_copy(cycle)
+            load, flip = self.pbank.step(cycle, cfg, cmd_commit, self.estimator.state, rollback)
             result = self.estimator.step(cycle, cfg, export, load)
             for name, value in result["increments"].items():
                 increments[name] = increments.get(name, 0) + value
@@ -180,6 +226,29 @@ class Top:
             for block, flags in result["guard_events"]:
                 events[block] |= flags
             inc_commit = int(flip)
+
+            # Guard registers at the end of the cycle
+            if trace:
+                self.trace["acq"].append(self.guard.acq)
+                self.trace["backoff"].append(self.guard.backoff)
+            self.guard.end_cycle(cycle, cfg, self.estimator.tested, snapshot)
+            counts, guard_irq, guard_events = self.guard.take(cycle)
+            for name, value in counts.items():
+                increments[name] = increments.get(name, 0) + value
+            irq_events |= guard_irq
+            for block, flags in guard_events:
+                if 0 <= block < cycles:
+                    events[block] |= flags
+            thresholds.append(cfg["oob_thresh"])
+            if self.oob_flag(cycle) and not (cycle > 0 and self.oob_flag(cycle - 1)):
+                increments["oob"] = increments.get("oob", 0) + 1
+                irq_events |= IRQ_OOB
+            if trace:
+                for field in range(3):
+                    for k, value in enumerate(self.estimator.state[field]):
+                        if value != last_state[field][k]:
+                            self.trace["writes"].append((cycle, field, k, value))
+                            last_state[field][k] = value
 
             # Output FIFO
             level = len(self.fifo)
@@ -233,7 +302,13 @@ class Top:
                 "form": np.array(form, np.int64),
                 "iterations": np.array(iterations, np.int64),
                 "model": np.array(model, np.int64)}
+        if self.oob is not None:
+            flags = self.oob[1]
+            for block in range(cycles):
+                if block + OOB_DATA + 6 < flags.shape[0] and flags[block + OOB_DATA + 6]:
+                    events[block] |= EVT_OOB
         path = signal_path(np.array(codes, np.int64).reshape(-1, LANES), tags, bank, events)
+        self.oob_first = oob_monitor(path["stage6"], tags["valid"], thresholds, cycles)
         self.path = path
         self.tags = tags
         for text in format_beats(path, beats):

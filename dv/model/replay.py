@@ -4,6 +4,7 @@
 """Usage: python -m dv.model.replay <timeline> <expected_out>"""
 
 import argparse
+import json
 import sys
 
 import numpy as np
@@ -136,13 +137,19 @@ def shift_cycle(line, offset):
     return f"{kind} {int(cycle) + offset:x} {rest}"
 
 
-def replay(lines):
-    """Expected observation lines of a timeline."""
+def replay(lines, traces=None):
+    """Expected observation lines of a timeline.
+
+    A list passed as traces receives the estimator and guard record of every
+    run between resets, with its first testbench cycle.
+    """
     out = []
     for start, stim in segments(parse(lines)):
         top = Top()
-        lines_out, _ = top.run(stim)
+        lines_out, _ = top.run(stim, trace=traces is not None)
         out.extend(shift_cycle(line, start) for line in lines_out)
+        if traces is not None:
+            traces.append(dict(top.trace, start=start, cycles=stim.cycles))
     return out
 
 
@@ -150,16 +157,21 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="Replay a timeline through the model.")
     parser.add_argument("timeline")
     parser.add_argument("expected")
+    parser.add_argument("--trace", help="write the estimator and guard record as JSON")
     args = parser.parse_args(argv)
     with open(args.timeline) as handle:
         lines = handle.read().splitlines()
+    traces = [] if args.trace else None
     try:
-        out = replay(lines)
+        out = replay(lines, traces)
     except (TimelineError, NotImplementedError) as exc:
         print(f"replay: {exc}", file=sys.stderr)
         return 1
     with open(args.expected, "w") as handle:
         handle.write("\n".join(out) + ("\n" if out else ""))
+    if args.trace:
+        with open(args.trace, "w") as handle:
+            json.dump(traces, handle)
     return 0
 
 

@@ -12,6 +12,7 @@ Prints TEST PASSED or TEST FAILED <reason>.
 """
 
 import argparse
+import json
 import re
 import subprocess
 import sys
@@ -27,6 +28,15 @@ RANK = {"B": 0, "I": 1, "Q": 2, "E": 3}
 SHOWN = 8
 SPUR_LIMIT_DBFS = -80.0
 SNDR_MARGIN_DB = 1.0
+MOVE_LIMIT = 1e-3
+PARAM_LSB = 2.0 ** -22
+TUSER_CLIP = 16
+TUSER_REJECT = 34
+TUSER_OOB = 35
+# blocks after the tone starts before its power reaches the threshold, and
+# after it ends before the power has fallen below it
+OOB_RISE_BLOCKS = 8
+OOB_FALL_BLOCKS = 80
 
 
 class CheckError(Exception):
@@ -156,10 +166,12 @@ def report_mismatches(mismatches):
             print(f"    differs in {lane_diff(e, o)}")
 
 
-def run_replay(run_dir, python):
+def run_replay(run_dir, python, trace=None):
     expected = run_dir / "expected.txt"
-    result = subprocess.run([python, "-m", "dv.model.replay", str(run_dir / "timeline.txt"),
-                             str(expected)], cwd=ROOT, capture_output=True, text=True)
+    command = [python, "-m", "dv.model.replay", str(run_dir / "timeline.txt"), str(expected)]
+    if trace is not None:
+        command += ["--trace", str(trace)]
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
         tail = (result.stderr or result.stdout).strip().splitlines()
         raise CheckError("replay failed: " + (tail[-1] if tail else f"exit {result.returncode}"))
@@ -305,6 +317,117 @@ def target_metrics(run_dir, meta, obs):
 
 
 # -----------------------------------------------------------------------------
+# Target 3 from the model's record of the run
+# -----------------------------------------------------------------------------
+def parameter_moves(trace, reference_cycle):
+    """Largest move of each of the 48 parameters from its value in the
+    reference cycle, over every later write, and the number of writes."""
+    state = np.zeros((3, 16), dtype=np.int64)
+    writes = sorted(trace["writes"])
+    index = 0
+    while index < len(writes) and writes[index][0] < reference_cycle:
+        _, field, k, value = writes[index]
+        state[field][k] = value
+        index += 1
+    reference = state.copy()
+    moves = np.zeros((3, 16), dtype=np.int64)
+    for _, field, k, value in writes[index:]:
+        moves[field][k] = max(moves[field][k], abs(value - reference[field][k]))
+    return moves * PARAM_LSB, len(writes) - index
+
+
+def robustness(meta, obs, traces):
+    """Returns a list of failure reasons."""
+    failures = []
+    trace = traces[-1]
+    start = trace["start"]
+    latency = int(meta["latency"])
+    first = int(meta["metrics_from"], 16)
+    last = first + int(meta["metrics_beats"])
+    tuser = {r[0] - latency: r[3][1] for r in obs if r[2] == "B"}
+
+    # Every parameter at every write
+    reference_cycle = int(meta["reference_state"], 16) - start
+    moves, writes = parameter_moves(trace, reference_cycle)
+    worst = moves.max()
+    field, lane = np.unravel_index(np.argmax(moves), moves.shape)
+    names = ("alpha", "beta", "phi")
+    updates = sum(1 for entry in trace["tests"] if entry[0] >= reference_cycle and not entry[6])
+    print(f"target 3: largest parameter move {worst:.3e} ({names[field]} of sub-ADC {lane}) "
+          f"over {updates} accepted updates ({writes} changed values), limit "
+          f"{MOVE_LIMIT:.0e}; largest alpha "
+          f"{moves[0].max():.3e}, beta {moves[1].max():.3e}, phi {moves[2].max():.3e}")
+    if worst > MOVE_LIMIT:
+        failures.append(f"parameter move {worst:.3e} above {MOVE_LIMIT:.0e}")
+
+    # Replaced reserved samples against the residual test of the model
+    tests = {(t0 + start, lane): (ae, limit, acq, outlier)
+             for _, t0, lane, ae, limit, acq, outlier in trace["tests"]}
+    spoiled = sorted(meta["spoiled"])
+    tested = above = rejected = unflagged = 0
+    accepted_ae = []
+    for sample in spoiled:
+        block, lane = divmod(sample, 16)
+        result = tests.get((block + 2, lane))
+        if result is None:
+            continue
+        tested += 1
+        ae, limit, _, outlier = result
+        if outlier:
+            rejected += 1
+            if not (tuser.get(block, 0) >> TUSER_REJECT) & 1 and block in tuser:
+                unflagged += 1
+        else:
+            accepted_ae.append(ae * PARAM_LSB)
+        if 0 <= limit < ae:
+            above += 1
+    print(f"target 3: {len(spoiled)} reserved samples replaced, {tested} reached the residual "
+          f"test, {above} above the threshold in force, {rejected} rejected as outliers, "
+          f"{len(accepted_ae)} accepted (largest |e| "
+          f"{max(accepted_ae) if accepted_ae else 0.0:.3e}), {unflagged} rejected without "
+          "the reject flag on their beat")
+    if not spoiled:
+        failures.append("no reserved sample was replaced")
+    if rejected < above:
+        failures.append(f"{above - rejected} replaced samples above the threshold accepted")
+    if unflagged:
+        failures.append(f"{unflagged} outlier rejections without the reject flag")
+
+    # Bursts and tone on the beats. Clipping also puts power out of band, so
+    # the out-of-band flag is allowed over every event and its decay.
+    spans = [(int(begin, 16) // 16, (int(end, 16) - 1) // 16 + OOB_FALL_BLOCKS)
+             for _, begin, end in meta["event"]]
+    for kind, begin, end in meta["event"]:
+        begin, end = int(begin, 16) // 16, (int(end, 16) - 1) // 16
+        if kind == "burst":
+            clipped = sum(1 for b in range(begin, end + 1)
+                          if (tuser.get(b, 0) >> TUSER_CLIP) & 0xFFFF)
+            flagged = sum(1 for b in range(begin, end + 20) if (tuser.get(b, 0) >> TUSER_REJECT) & 1)
+            print(f"target 3: burst at block {begin}: {clipped} of {end - begin + 1} beats with "
+                  f"clipped flags, {flagged} beats with the reject flag")
+            if clipped == 0 or flagged == 0:
+                failures.append(f"burst at block {begin} not flagged")
+        elif kind == "tone":
+            inside = range(begin + OOB_RISE_BLOCKS, end + 1)
+            missed = [b for b in inside if not (tuser.get(b, 0) >> TUSER_OOB) & 1]
+            outside = [b for b in range(first, last) if (tuser.get(b, 0) >> TUSER_OOB) & 1
+                       and not any(low <= b <= high for low, high in spans)]
+            print(f"target 3: tone at block {begin}: {len(inside) - len(missed)} of "
+                  f"{len(inside)} beats flagged out of band, {len(outside)} flagged beats "
+                  "away from the events")
+            if missed or outside:
+                failures.append(f"out-of-band flag missed on {len(missed)} tone beats, set on "
+                                f"{len(outside)} other beats")
+
+    divergences = sum(1 for window in trace["windows"] if window[3])
+    print(f"target 3: {len(trace['windows'])} watchdog windows, {divergences} divergences, "
+          f"{len(trace['rollbacks'])} rollbacks")
+    if divergences:
+        failures.append(f"{divergences} watchdog divergences")
+    return failures
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def check(run_dir, python):
@@ -313,7 +436,8 @@ def check(run_dir, python):
     if int(meta["errors"]) != 0:
         failures.append(f"simulation reported {meta['errors']} errors")
 
-    expected_path = run_replay(run_dir, python)
+    trace_path = run_dir / "trace.json" if meta.get("target") == "3" else None
+    expected_path = run_replay(run_dir, python, trace_path)
     expected = read_records(expected_path)
     observed = read_records(run_dir / "observed.txt")
     mismatches = compare(expected, observed)
@@ -324,6 +448,8 @@ def check(run_dir, python):
 
     if "metrics_from" in meta:
         failures += target_metrics(run_dir, meta, observed)
+    if trace_path is not None:
+        failures += robustness(meta, observed, json.loads(trace_path.read_text()))
     return failures
 
 

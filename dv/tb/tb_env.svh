@@ -231,7 +231,6 @@ class tb_env;
         outliers++;
         rec.note($sformatf("spoiled %0h", n));
         event_samples.push_back(n);
-        reject_samples.push_back(n);
       end
       adc_data[ADC_W*k+:ADC_W] = code;
       adc_ovr[k] = ovr;
@@ -277,7 +276,13 @@ class tb_env;
     end
 
     if (!in_reset) begin
-      if (tvalid && tready) rec.beat(cycle, tdata, tuser);
+      if (tvalid && tready) begin
+        rec.beat(cycle, tdata, tuser);
+        if (tuser[TUSER_EVT_LSB+EVT_REJECT]) cover_hit("guard event reject on a beat");
+        if (tuser[TUSER_EVT_LSB+EVT_OOB]) cover_hit("guard event out of band on a beat");
+        if (tuser[TUSER_EVT_LSB+EVT_ROLLBACK]) cover_hit("guard event rollback on a beat");
+        if (tuser[TUSER_EVT_LSB+EVT_ACQUIRE]) cover_hit("guard event acquisition on a beat");
+      end
       rec.inject(cycle, strobes, dac);
       check_timeline(c, strobes, dac);
       finish_block(c);

@@ -48,6 +48,7 @@ class tb_shadow;
     bit [31:0] merged;
     bit ro = (a == REG_ID) || (a == REG_STATUS) || (a == REG_FIFO_LEVEL) || (a == REG_LATENCY)
              || (a == REG_OVR_STATUS) || (a >= REG_CNT_REJ_OVR && a <= REG_CNT_COMMIT)
+             || (a >= REG_RESIDUAL && a <= REG_OOB_POWER)
              || (a >= REG_LIVE_BASE && a < 12'h600 && a[3:2] != 2'b11)
              || (a >= REG_BANK_A_BASE && a < 12'h600);
     bit mapped = ro || read_write(a) || a == REG_CMD || a == REG_IRQ_STATUS;

@@ -192,9 +192,19 @@ task automatic run_test();
     "target2_convergence": test_target2_convergence();
     "target3_robustness":  test_target3_robustness();
     "target4_latency":     test_target4_latency();
+    "guard_startup":       test_guard_startup();
+    "guard_oob_startup":   test_guard_oob_startup();
+    "guard_rollback":      test_guard_rollback();
+    "guard_rollback_trim": test_guard_rollback_trim();
+    "guard_divergence":    test_guard_divergence();
+    "guard_drift":         test_guard_drift();
+    "guard_reacquire":     test_guard_reacquire();
     default: begin
-      env.error($sformatf("unknown test %s", test_name));
-      env.finished = 1;
+      if (estimator_test(test_name)) run_estimator_test(test_name);
+      else begin
+        env.error($sformatf("unknown test %s", test_name));
+        env.finished = 1;
+      end
     end
   endcase
 endtask
@@ -806,59 +816,6 @@ task automatic test_target2_convergence();
   finish();
 endtask
 
-// Requirement target 3: outliers, clipping bursts and an out-of-band tone
-task automatic test_target3_robustness();
-  real base_a[LANES], base_b[LANES], base_p[LANES];
-  real a, b, p, worst;
-  longint burst_at, tone_at;
-  bit [31:0] data;
-  bit oob_seen;
-  env.budget = 14000;
-  env.conv.paper_vectors();
-  env.conv.multitone(0.95);
-  start();
-  setup_reference(7);
-  apb_write(REG_COMMIT_INTERVAL, 128);
-  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
-  tick(3000);
-  for (int k = 0; k < LANES; k++) read_live(k, base_a[k], base_b[k], base_p[k]);
-
-  env.sb.sndr_from = env.cycle;
-  env.rec.note($sformatf("metrics_from %0h", env.cycle));
-  env.rec.note("metrics_beats 4096");
-  env.rec.note($sformatf("lead %0d", env.path.lead));
-  env.rec.note("target 3");
-  env.outlier_rate = 0.01;
-  burst_at = 16 * (env.cycle + 600);
-  env.conv.add_burst(burst_at, 1000, 3.0);
-  tone_at = 16 * (env.cycle + 1600);
-  env.conv.add_tone(0.1, 0.85 * PI, 0.0, tone_at, tone_at + 5000);
-  env.rec.note($sformatf("event burst %0h %0h", burst_at, burst_at + 1000));
-  env.rec.note($sformatf("event tone %0h %0h", tone_at, tone_at + 5000));
-
-  worst = 0.0;
-  oob_seen = 0;
-  for (int i = 0; i < 16; i++) begin
-    tick(200);
-    if (m_axis_tuser[TUSER_EVT_LSB+EVT_OOB]) oob_seen = 1;
-    for (int k = 0; k < LANES; k += 3) begin
-      read_live(k, a, b, p);
-      if (magnitude(a - base_a[k]) > worst) worst = magnitude(a - base_a[k]);
-      if (magnitude(b - base_b[k]) > worst) worst = magnitude(b - base_b[k]);
-      if (magnitude(p - base_p[k]) > worst) worst = magnitude(p - base_p[k]);
-    end
-  end
-  $display("target 3: %0d outliers, largest parameter move %.3e (limit 1e-3)", env.outliers, worst);
-  if (worst > 1.0e-3) env.error("target 3: a parameter moved more than 1e-3");
-  wait_cycle(env.sb.sndr_from + 4096 + 8);
-  apb_read(REG_CNT_OOB, data);
-  if (data == 0) env.error("target 3: the out-of-band tone raised no out-of-band event");
-  apb_read(REG_CNT_REJ_OUTLIER, data);
-  if (data < env.outliers / 2)
-    env.error($sformatf("target 3: %0d outliers rejected of %0d", data, env.outliers));
-  finish();
-endtask
-
 // Requirement target 4: LATENCY and the measured latency in every mode
 task automatic test_target4_latency();
   int count = 0;
@@ -882,3 +839,6 @@ task automatic test_target4_latency();
            env.sb.latency_checked, LAT_TOTAL, count);
   finish();
 endtask
+
+`include "tb_tests_estimator.svh"
+`include "tb_tests_guard.svh"

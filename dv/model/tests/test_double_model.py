@@ -123,3 +123,46 @@ def test_spur_measure_sees_a_lane_offset():
     spurred = tone + np.where(n % 16 == 3, 1e-3, 0.0)
     level = dm.interleave_spur_dbfs(spurred, [2 * np.pi * 0.1])
     assert -85 < level < -75
+
+
+def test_bandwidth_plant_and_response_override():
+    signal = dm.Multitone([0.3, 2.0], 0.4)
+    phi = np.linspace(-0.1, 0.1, 16)
+    zero = np.zeros(16)
+    n = np.arange(64)
+    y, x = dm.plant(signal, 64, zero, zero, phi, model="bandwidth")
+    expected = np.zeros(64)
+    for w in (0.3, 2.0):
+        h = dm.design_coeffs.bandwidth_response(w, phi[n % 16])
+        expected += 0.4 * np.abs(h) * np.cos(w * n + np.angle(h))
+    assert np.allclose(y, expected)
+    assert np.allclose(x, signal.at(n))
+    skewed, _ = dm.plant(signal, 64, zero, zero, phi, model="bandwidth",
+                         response=lambda w, p: np.exp(-1j * w * p))
+    timing, _ = dm.plant(signal, 64, zero, zero, phi)
+    assert np.allclose(skewed, timing)
+
+
+def test_bandwidth_two_pass_reaches_sequential(filters):
+    y, x = dm.plant(dm.ten_tone(), SAMPLES, dm.PAPER_ALPHA, dm.PAPER_BETA, dm.PAPER_PHI,
+                    model="bandwidth")
+    reserved = dm.reserved_mask(SAMPLES, 7)
+    mid = slice(MARGIN, SAMPLES - MARGIN)
+    final = {}
+    for method, count in (("agsi", 14), ("two_pass_agsi", 30)):
+        out = dm.compensate(y, dm.PAPER_ALPHA, dm.PAPER_BETA, dm.PAPER_PHI, reserved,
+                            filters, method, count, model="bandwidth")
+        final[method] = out[-1]
+    assert np.max(np.abs(final["agsi"][mid] - final["two_pass_agsi"][mid])) < 1e-6
+    assert dm.sndr_db(x, final["two_pass_agsi"], MARGIN) > 60.0
+
+
+def test_equalizer_is_minimax(filters):
+    dc = dm.design_coeffs
+    band = np.linspace(0.0, dc.EPS * np.pi, 801)
+    nominal = dc.bandwidth_response(band, 0.0)
+    matrix, target = dc.fir_system(lambda w: 1.0 / dc.bandwidth_response(w, 0.0), dc.EQ_HALF)
+    least_squares = dc.fit(None, matrix, target, "ls", False)
+    designed = np.max(np.abs(dc.response(filters.bweq, band) * nominal - 1.0))
+    fitted = np.max(np.abs(dc.response(least_squares, band) * nominal - 1.0))
+    assert designed < 0.6 * fitted, (designed, fitted)

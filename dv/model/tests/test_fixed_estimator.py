@@ -222,3 +222,67 @@ def test_manual_load_cancels_updates_in_flight():
     expected = np.array([[param_word(staged[0][k]), param_word(staged[1][k]),
                           min(param_word(staged[2][k]), 419430)] for k in range(16)])
     assert (np.round(run.state * 2 ** 22).astype(int) == expected).all()
+
+
+# -----------------------------------------------------------------------------
+# Subfilter responses at any reference frequency
+# -----------------------------------------------------------------------------
+TABLE_AMPLITUDE = 131071
+PHASOR_ERROR = 1.42
+
+
+def committed_subfilters(index):
+    """C_l for l = 0..3 with d from -half to half, None for the unit impulse."""
+    if index == 0:
+        return [None, fe.tables.VDF_T_C1, fe.tables.VDF_T_C2, fe.tables.VDF_T_C3]
+    return [fe.tables.EST_B_C0, fe.tables.EST_B_C1, fe.tables.EST_B_C2, fe.tables.EST_B_C3]
+
+
+def exact_response(taps, freq):
+    half = len(taps) // 2
+    d = np.arange(-half, half + 1)
+    return np.dot(np.array(taps) / 2 ** 20, np.exp(-2j * np.pi * d * freq / 2 ** 32))
+
+
+def test_corrected_phasor_bound():
+    rng = np.random.default_rng(11)
+    phases = [int(p) for p in rng.integers(0, 2 ** 32, 100000)]
+    phases += [i * 2 ** 20 + r for i in (0, 1, 1023, 1024, 2047, 4095)
+               for r in (-2 ** 19, -2 ** 19 + 1, -1, 0, 1, 2 ** 19 - 1)]
+    worst = 0.0
+    for phase in phases:
+        phase %= 2 ** 32
+        cosine, sine = fe.corrected_phasor(phase)
+        assert abs(cosine) <= TABLE_AMPLITUDE and abs(sine) <= TABLE_AMPLITUDE
+        exact = TABLE_AMPLITUDE * np.exp(2j * np.pi * phase / 2 ** 32)
+        worst = max(worst, abs(complex(cosine, sine) - exact))
+    assert worst <= PHASOR_ERROR
+
+
+def test_grid_phases_use_table_values():
+    for index in range(0, 4096, 7):
+        assert fe.corrected_phasor(index << 20) == (fe.cos_t(index), fe.sin_t(index))
+
+
+def response_frequencies():
+    rng = np.random.default_rng(5)
+    spread = [int(f) for f in rng.integers(0, 2 ** 32, 300)]
+    near = [0x34000000 + int(f) for f in rng.integers(-2 ** 25, 2 ** 25, 100)]
+    recommended = [0x34000000, 0x33C92492, 0x3419D89E, 0x34012492, 0x3405_4321, 0x0000_0001,
+                   0x8000_0000, 0xFFFF_FFFF, 0x0008_0000, 0x0007_FFFF]
+    return recommended + near + spread
+
+
+@pytest.mark.parametrize("index", [0, 1])
+def test_subfilter_responses_meet_bound(index):
+    worst = 0.0
+    for l, taps in enumerate(committed_subfilters(index)):
+        if taps is None:
+            continue
+        bound = PHASOR_ERROR * 2 ** -37 * sum(abs(t) for t in taps) + 2 ** -18.5
+        for freq in response_frequencies():
+            fixed = complex(*fe.responses(freq, index)[l]) / 2 ** 18
+            error = abs(fixed - TABLE_AMPLITUDE / 2 ** 17 * exact_response(taps, freq))
+            assert error <= bound, f"C_{l} at F = {freq:#010x}: {error:.3e} > {bound:.3e}"
+            worst = max(worst, error / bound)
+    assert worst > 0.05

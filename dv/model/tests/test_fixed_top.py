@@ -551,10 +551,11 @@ def test_commit_timing_and_status():
     # CMD.COMMIT written in cycle 1 starts in cycle 3 and flips into cycle 64.
     # The second request waits for the holdoff, starts in 192 and flips in 253.
     # The estimator is busy with its first Farrow pass until cycle 271.
-    probes = {2: (REG_STATUS, 0b100), 3: (REG_STATUS, 0b110), 63: (REG_STATUS, 0b110),
-              64: (REG_STATUS, 0b101), 65: (REG_CNT_COMMIT, 1), 67: (REG_STATUS, 0b101),
-              68: (REG_STATUS, 0b111), 192: (REG_STATUS, 0b111), 252: (REG_STATUS, 0b111),
-              253: (REG_STATUS, 0b100), 254: (REG_CNT_COMMIT, 2), 272: (REG_STATUS, 0b000)}
+    # STATUS bit 3: the guard stays in acquisition while ACQ_EXIT is 0
+    probes = {2: (REG_STATUS, 0b1100), 3: (REG_STATUS, 0b1110), 63: (REG_STATUS, 0b1110),
+              64: (REG_STATUS, 0b1101), 65: (REG_CNT_COMMIT, 1), 67: (REG_STATUS, 0b1101),
+              68: (REG_STATUS, 0b1111), 192: (REG_STATUS, 0b1111), 252: (REG_STATUS, 0b1111),
+              253: (REG_STATUS, 0b1100), 254: (REG_CNT_COMMIT, 2), 272: (REG_STATUS, 0b1000)}
     timeline = Timeline()
     for cycle in range(280):
         if cycle in (0, 1, 66):
@@ -677,7 +678,7 @@ def test_replay_command_line(tmp_path):
     # Instants 0, 7, 14 | 21, 28 | 35, 42 and the DAC at phases 0, 0.59375
     # and 0.1875 of a turn: 1024, round(1024 * -0.8315) and round(1024 * 0.3827)
     assert expected.read_text().splitlines() == [
-        "I 2 4081 400", "Q 2 034 00000004 0", "I 3 1020 cad", "I 4 0408 188"]
+        "I 2 4081 400", "Q 2 034 0000000c 0", "I 3 1020 cad", "I 4 0408 188"]
 
     source.write_text("R 0\nC 1 1 0000 00 1\n")
     result = subprocess.run([sys.executable, "-m", "dv.model.replay", str(source), str(expected)],
@@ -704,11 +705,11 @@ def test_timer_and_model_change_commits():
     observed = Observed(timeline)
     reads = {cycle: observed.reads[cycle][0] for cycle in probes}
     assert reads[260] == 0 and reads[262] == 1 and reads[662] == 3
-    assert reads[697] == 0b000001
+    assert reads[697] == 0b001001
 
     # The model change also restarts the Farrow pass, so the estimator is busy
-    assert reads[700] == 0b000111 and reads[849] == 0b000111
-    assert reads[850] == 0b100100 and reads[851] == 4
+    assert reads[700] == 0b001111 and reads[849] == 0b001111
+    assert reads[850] == 0b101100 and reads[851] == 4
 
 
 def test_byte_strobes_on_cmd_irq_and_msigma():

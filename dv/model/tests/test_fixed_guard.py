@@ -1,0 +1,352 @@
+# =============================================================================
+# test_fixed_guard.py : guard rules of the bit-accurate model
+# =============================================================================
+
+import numpy as np
+import pytest
+
+from dv.model import double_model as dm
+from dv.model import fixed_guard as fg
+from dv.model.fixed_stimulus import Timeline, to_codes
+from dv.model.fixed_top import Stimulus, Top
+from dv.model.replay import parse, segments
+
+REF_RESET = 0x09800000
+REF_FREQ = 0x34000000
+CTRL_AUTO = (1 << 3) | (6 << 4)
+CM_REMOVE = 1 << 8
+MODE_FREEZE = 1
+REG_CTRL = 0x004
+REG_MU = 0x014
+REG_REF_FREQ = 0x01C
+REG_COMMIT_INTERVAL = 0x02C
+REG_STATUS = 0x034
+REG_IRQ_STATUS = 0x040
+REG_ACQ_EXIT = 0x05C
+REG_WDOG_WINDOW = 0x068
+REG_RESIDUAL = 0x074
+REG_OOB_POWER = 0x07C
+COUNTERS = {"rej_outlier": 0x088, "freeze": 0x094, "oob": 0x09C, "update": 0x0A0}
+LSB = 2.0 ** -22
+
+# Recommended settings of the robustness case
+GUARD_SETTINGS = [(0x04C, 0x2), (0x050, 0x40), (0x054, 0x800), (0x058, 0x100000),
+                  (0x05C, 0x800), (0x060, 0x4E20), (0x064, 0x40), (0x068, 0x400),
+                  (0x06C, 0x8)]
+
+
+def signed32(value):
+    return value - (1 << 32) if value >> 31 else value
+
+
+# -----------------------------------------------------------------------------
+# Plant and run
+# -----------------------------------------------------------------------------
+class GuardRun:
+    """Auto-mode run at Msigma 7 with the reference tone at every reserved
+    instant, register writes at chosen blocks and plant changes.
+
+    steps maps a block to (alpha, beta, phi) in force from it, spoil maps a
+    block to {lane: code} for reserved samples replaced, gaps holds blocks
+    with valid low and probes maps a block to a register read.
+    """
+
+    def __init__(self, blocks, alpha, beta, phi, writes=None, steps=None, spoil=None,
+                 gaps=(), probes=None, settings=GUARD_SETTINGS, path_gain=1.0,
+                 path_delay=0.0):
+        self.blocks = blocks
+        writes = dict(writes or {})
+        steps = dict(steps or {})
+        steps.setdefault(0, (alpha, beta, phi))
+        spoil = dict(spoil or {})
+        probes = dict(probes or {})
+
+        # Configuration writes, one per cycle, ahead of the plant changes
+        script = {}
+        cycle = 0
+        for addr, value in settings:
+            script[cycle] = (addr, value)
+            cycle += 1
+        script[cycle] = (REG_REF_FREQ, REF_FREQ)
+        self.ref_block = cycle + 2
+        script[cycle + 1] = (REG_CTRL, CTRL_AUTO | CM_REMOVE)
+        script.update(writes)
+        self.first = cycle + 2
+
+        # Non-reserved samples of each parameter set
+        signal = dm.ten_tone()
+        sets = {}
+        for block, params in steps.items():
+            samples, _ = dm.plant(signal, blocks * 16, *params)
+            sets[block] = samples.reshape(blocks, 16)
+        order = sorted(sets)
+
+        omega = 2 * np.pi * REF_FREQ / 2 ** 32
+        samples = np.zeros((blocks, 16))
+        phase = 0
+        instant = 0
+        self.instants = []
+        for block in range(blocks):
+            current = max(b for b in order if b <= block)
+            a, b_, p = steps[current]
+            samples[block] = sets[current][block]
+            freq = REF_RESET if block < self.ref_block else REF_FREQ
+            while instant < 16 * (block + 1):
+                lane = instant - 16 * block
+                theta = 2 * np.pi * ((phase + lane * freq) % 2 ** 32) / 2 ** 32
+                clean = 0.5 * path_gain * np.cos(theta - omega * (p[lane] + path_delay))
+                samples[block, lane] = a[lane] + (1 + b_[lane]) * clean
+                self.instants.append((block, lane))
+                instant += 7
+            phase = (phase + 16 * freq) % 2 ** 32
+        codes = to_codes(samples)
+        for block, lanes in spoil.items():
+            for lane, code in lanes.items():
+                codes[block, lane] = code
+        self.codes = codes
+
+        timeline = Timeline()
+        gap_set = set(gaps)
+        for block in range(blocks):
+            if block in script:
+                timeline.write(*script[block])
+            elif block in probes:
+                timeline.read(probes[block])
+            timeline.port(codes=codes[block], valid=0 if block in gap_set else 1)
+        for k in range(16):
+            for word in range(3):
+                timeline.read(0x200 + 16 * k + 4 * word)
+                timeline.port(valid=0)
+        for addr in COUNTERS.values():
+            timeline.read(addr)
+            timeline.port(valid=0)
+        for addr in (REG_STATUS, REG_IRQ_STATUS):
+            timeline.read(addr)
+            timeline.port(valid=0)
+
+        ((start, stim),) = segments(parse(timeline.text()))
+        self.start = start
+        self.top = Top()
+        lines, _ = self.top.run(stim, trace=True)
+        self.trace = self.top.trace
+        reads = [(int(line.split()[1]), signed32(int(line.split()[3], 16)))
+                 for line in lines if line[0] == "Q"]
+        tail = [value for _, value in reads[-(48 + len(COUNTERS) + 2):]]
+        self.state = np.array(tail[:48]).reshape(16, 3) * LSB
+        self.counters = dict(zip(COUNTERS, tail[48:48 + len(COUNTERS)]))
+        self.status, self.irq_status = tail[-2:]
+        self.probes = {cycle: value for cycle, value in reads if cycle in probes}
+        self.beats = {int(line.split()[1]) - 107: int(line.split()[3], 16)
+                      for line in lines if line[0] == "B"}
+
+    def state_at(self, cycle):
+        """Estimator state seen in a model cycle, from the record of writes."""
+        state = np.zeros((3, 16), np.int64)
+        for when, field, k, value in self.trace["writes"]:
+            if when < cycle:
+                state[field][k] = value
+        return state.T * LSB
+
+
+def short_window(window=256):
+    """Recommended settings with a shorter watchdog window, written before
+    the watchdog arms."""
+    return [(addr, window if addr == REG_WDOG_WINDOW else value) for addr, value in GUARD_SETTINGS]
+
+
+def paper():
+    return dm.PAPER_ALPHA.copy(), dm.PAPER_BETA.copy(), dm.PAPER_PHI.copy()
+
+
+# -----------------------------------------------------------------------------
+# Residual test
+# -----------------------------------------------------------------------------
+def test_outliers_rejected_and_parameters_held():
+    rng = np.random.default_rng(5)
+    blocks = 2200
+    probe = GuardRun(blocks, *paper())
+    instants = [(b, k) for b, k in probe.instants if 1500 <= b < 2100]
+    chosen = [instants[i] for i in rng.choice(len(instants), 40, replace=False)]
+    spoil = {}
+    for block, lane in chosen:
+        spoil.setdefault(block, {})[lane] = int(rng.integers(-2048, 2048))
+    run = GuardRun(blocks, *paper(), spoil=spoil)
+
+    tests = {(t0 - 2, lane): (ae, limit, outlier)
+             for _, t0, lane, ae, limit, _, outlier in run.trace["tests"]}
+    above = [key for key in chosen if key in tests and tests[key][0] > tests[key][1] >= 0]
+    assert len(above) >= 35
+    assert all(tests[key][2] for key in above)
+    assert all(not tests[key][2] for key in tests if key not in chosen and key[0] > 1500)
+    assert run.counters["rej_outlier"] == sum(tests[key][2] for key in chosen if key in tests)
+
+    # Reject flag on the beat of every rejected block
+    for block, _ in above:
+        assert (run.beats[block] >> 34) & 1
+
+    # No parameter moves by more than 1e-3 from its value before the outliers
+    reference = run.state_at(1500)
+    moves = [np.abs(run.state_at(cycle) - reference).max() for cycle in range(1500, 2150, 10)]
+    assert max(moves) < 1e-3
+
+
+def test_outlier_skips_write_and_phi_powers():
+    # Instants of block 1300 are lanes 4 and 11
+    run = GuardRun(1400, *paper(), spoil={1300: {4: 2047}})
+    tests = [entry for entry in run.trace["tests"] if entry[1] - 2 == 1300 and entry[2] == 4]
+    assert tests and tests[0][6] == 1
+    t0 = tests[0][1]
+    assert not [entry for entry in run.trace["writes"] if entry[0] == t0 + 15 and entry[2] == 4]
+    assert run.counters["rej_outlier"] == 1
+
+
+# -----------------------------------------------------------------------------
+# Running residual and acquisition
+# -----------------------------------------------------------------------------
+def test_running_residual_rule():
+    run = GuardRun(900, *paper(), probes={b: REG_RESIDUAL for b in range(400, 900, 50)})
+    accepted = {}
+    for cycle, _, _, ae, _, _, outlier in run.trace["tests"]:
+        if not outlier:
+            accepted.setdefault(cycle, []).append(ae)
+    m = fg.M_INIT
+    expected = {}
+    first_entry = run.first - 1
+    for cycle in range(900):
+        expected[cycle] = m >> 6
+        if cycle in (first_entry - 1, first_entry):
+            m = fg.M_INIT
+        else:
+            batch = accepted.get(cycle - 1, [])
+            m = m - len(batch) * (m >> 6) + sum(batch)
+    for cycle, value in run.probes.items():
+        assert value == expected[cycle]
+
+
+def test_acquisition_exit_and_hold():
+    run = GuardRun(1200, *paper())
+    acq = run.trace["acq"]
+    exit_cycle = acq.index(0)
+    assert run.first < exit_cycle < 900
+    assert all(value == 0 for value in acq[exit_cycle:])
+
+    settings = [(addr, 0 if addr == REG_ACQ_EXIT else value) for addr, value in GUARD_SETTINGS]
+    held = GuardRun(1200, *paper(), settings=settings)
+    assert all(held.trace["acq"])
+    assert held.status >> 3 & 1
+    assert held.trace["windows"] == []
+
+
+def test_restart_after_offset_step():
+    alpha, beta, phi = paper()
+    step = (alpha + 5e-3, beta, phi)
+    run = GuardRun(3600, alpha, beta, phi, steps={1500: step}, gaps=range(1480, 1520))
+    acq = run.trace["acq"]
+    assert acq[1490] == 0
+    assert any(acq[1520:1700])
+    assert acq[-1] == 0
+    assert run.counters["rej_outlier"] >= 8
+    assert run.irq_status >> 7 & 1
+    assert np.abs(run.state[:, 0] - step[0]).max() < 1e-3
+
+
+# -----------------------------------------------------------------------------
+# Watchdog, backoff and rollback
+# -----------------------------------------------------------------------------
+def rollback_settings():
+    """Relative outlier test and restart off."""
+    changes = {0x050: 0, 0x06C: 0, REG_WDOG_WINDOW: 256}
+    return [(addr, changes.get(addr, value)) for addr, value in GUARD_SETTINGS]
+
+
+def test_divergence_rolls_back_to_last_good_bank():
+    alpha, beta, phi = paper()
+    writes = {1800: (REG_COMMIT_INTERVAL, 0xFFFFF), 2800: (REG_MU, 0x22000)}
+    probes = {2699: REG_STATUS}
+    probes.update({2700 + i: 0x300 + 16 * (i // 3) + 4 * (i % 3) for i in range(48)})
+    probes.update({2750 + i: 0x400 + 16 * (i // 3) + 4 * (i % 3) for i in range(48)})
+    run = GuardRun(4000, alpha, beta, phi, writes=writes, probes=probes,
+                   settings=rollback_settings(), path_gain=1.03, path_delay=0.02)
+    assert run.trace["rollbacks"]
+    load = run.trace["rollbacks"][0]
+    bank = 2750 if run.probes[2699] & 1 else 2700
+    good = np.array([run.probes[bank + i] for i in range(48)]).reshape(16, 3) * LSB
+    converged = run.state_at(2800)
+    restored = run.state_at(load + 1)
+
+    # Every update in flight is cancelled, so the state is the last good bank,
+    # raw, with the common trim error
+    assert (restored == good).all()
+    assert np.mean(converged[:, 1] - beta) > 0.02
+    assert np.mean(converged[:, 2] - phi) > 0.015
+    assert np.abs(restored - converged).max() < 1e-3
+    assert not [w for w in run.trace["writes"] if load < w[0] <= load + 22]
+
+    # Rollback flag on the blocks whose T0+18 lies in L to L+17, acquisition
+    # flag on the blocks whose T0+18 saw acq
+    flagged = {block for block, user in run.beats.items() if user >> 36 & 1}
+    assert set(range(load - 20, load - 2)) <= flagged
+    assert not flagged & set(range(load - 40, load - 20))
+    acq = run.trace["acq"]
+    assert all((run.beats[block] >> 37 & 1) == acq[block + 20]
+               for block in range(300, 1500))
+
+    # Backoff to MU/2, then back after a clean window
+    backoff = run.trace["backoff"]
+    assert backoff[load] == 1 and backoff[load + 300] == 0
+    assert run.counters["freeze"] >= 1 and run.irq_status >> 5 & 1
+
+
+def test_slow_drift_keeps_watchdog_quiet():
+    alpha, beta, phi = paper()
+    steps = {b: (alpha + 6e-7 * b * np.where(np.arange(16) % 2, 1, -1), beta + 5e-7 * b, phi)
+             for b in range(0, 4000, 100)}
+    run = GuardRun(4000, alpha, beta, phi, steps=steps, settings=short_window())
+    assert len(run.trace["windows"]) >= 8
+    assert not any(window[3] for window in run.trace["windows"])
+    assert run.counters["freeze"] == 0
+
+
+# -----------------------------------------------------------------------------
+# Out-of-band monitor
+# -----------------------------------------------------------------------------
+def test_oob_monitor_against_double():
+    rng = np.random.default_rng(2)
+    blocks = 300
+    x = rng.integers(-2 ** 15, 2 ** 15, (blocks, 16))
+    n = np.arange(blocks * 16)
+    x = x // 64 + np.round(2 ** 16 * 0.1 * np.cos(0.85 * np.pi * n)).reshape(blocks, 16)
+    valid = np.ones(blocks, bool)
+    valid[150] = False
+    power, flag = fg.oob_monitor(x.astype(np.int64), valid, np.full(blocks + 110, 20000),
+                                 blocks + 110)
+    taps = fg.HPF / 2 ** 20
+    stream = x.reshape(-1) / 2 ** 16
+    p = 0.0
+    for cycle in range(blocks + 110):
+        b = cycle - 5 - fg.OOB_DATA
+        if 6 <= b < blocks and valid[b - 6:b + 1].all():
+            centre = 16 * (b - 3) + 8
+            hp = np.dot(taps, stream[centre - 51:centre + 52][::-1])
+            p = p * 15 / 16 + hp * hp / 16
+        assert abs(power[cycle + 1] / 2 ** 28 - p) <= 2e-6 + 1e-4 * p
+    assert flag[-1] == 1 and flag[fg.OOB_DATA + 6] == 0
+    tone = 0.065 * 0.01 * 2 ** 28
+    assert abs(power[-1] - tone) < 0.35 * tone
+
+
+def test_window_lowered_below_count_ends_at_once():
+    run = GuardRun(1800, *paper(), writes={1000: (REG_WDOG_WINDOW, 256)})
+    ends = [window[0] for window in run.trace["windows"]]
+    assert ends[0] == 1001
+    assert ends[1:4] == [1001 + 256 * i for i in range(1, 4)]
+
+
+def test_startup_offsets_flagged_out_of_band_and_converge():
+    alpha, beta, phi = paper()
+    alpha = alpha + 0.1 * np.cos(2 * np.pi * 7 * np.arange(16) / 16)
+    run = GuardRun(1600, alpha, beta, phi, probes={200: REG_OOB_POWER, 1500: REG_OOB_POWER})
+    assert run.probes[200] > 0x4E20 > run.probes[1500]
+    assert run.irq_status >> 4 & 1 and run.counters["oob"] >= 1
+    assert any(user >> 35 & 1 for block, user in run.beats.items() if block < 300)
+    assert np.abs(run.state - np.stack([alpha, beta, phi], axis=1)).max() < 1e-3

@@ -1,0 +1,428 @@
+// =============================================================================
+// tb_tests_guard.svh : guard, watchdog and robustness tests
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Helpers
+// -----------------------------------------------------------------------------
+// Settings recommended for the robustness case (Estimator specification,
+// section 7.10); a shorter watchdog window keeps the directed tests short
+task automatic guard_settings(int window = 32'h400);
+  apb_write(REG_GUARD_CTRL, 32'h0000_0002);
+  apb_write(REG_OUTLIER_MULT, 32'h0000_0040);
+  apb_write(REG_OUTLIER_FLOOR, 32'h0000_0800);
+  apb_write(REG_OUTLIER_CEIL, 32'h0010_0000);
+  apb_write(REG_ACQ_EXIT, 32'h0000_0800);
+  apb_write(REG_OOB_THRESH, 32'h0000_4E20);
+  apb_write(REG_WDOG_MULT, 32'h0000_0040);
+  apb_write(REG_WDOG_WINDOW, window);
+  apb_write(REG_REJECT_RESTART, 32'h0000_0008);
+endtask
+
+task automatic read_counter(bit [11:0] addr, output longint value);
+  bit [31:0] data;
+  apb_read(addr, data);
+  value = longint'(data);
+endtask
+
+task automatic read_state(output real state[48]);
+  for (int k = 0; k < LANES; k++) read_live(k, state[3*k], state[3*k+1], state[3*k+2]);
+endtask
+
+// Raw snapshot of the active bank
+task automatic read_active_bank(output real state[48]);
+  bit [31:0] status, word;
+  bit [11:0] base;
+  apb_read(REG_STATUS, status);
+  base = status[0] ? REG_BANK_B_BASE : REG_BANK_A_BASE;
+  for (int k = 0; k < LANES; k++)
+    for (int f = 0; f < 3; f++) begin
+      apb_read(base + 12'(16 * k + 4 * f), word);
+      state[3*k+f] = from_q22(word);
+    end
+endtask
+
+function automatic real largest_move(real now[48], real reference[48]);
+  real worst = 0.0;
+  foreach (now[i])
+  if (magnitude(now[i] - reference[i]) > worst) worst = magnitude(now[i] - reference[i]);
+  return worst;
+endfunction
+
+task automatic expect_acquisition(bit expected, string what);
+  bit [31:0] status;
+  apb_read(REG_STATUS, status);
+  if (status[3] != expected)
+    env.error($sformatf("%s: STATUS.ACQUISITION %0d, expected %0d", what, status[3], expected));
+endtask
+
+// Polls a counter until it reaches `count`; returns the cycle of the read
+task automatic wait_counter(bit [11:0] addr, longint count, longint limit, string what,
+                            output longint seen_at);
+  longint value = 0;
+  seen_at = -1;
+  while (env.cycle < limit) begin
+    read_counter(addr, value);
+    if (value >= count) begin
+      seen_at = env.cycle;
+      return;
+    end
+  end
+  env.error($sformatf("%s: counter %03h still %0d by cycle %0d", what, addr, value, limit));
+endtask
+
+// The relative outlier test and the restart are off, so a step size above the
+// NLMS limit raises the mean residual until the watchdog finds it. With the
+// settings of section 7.10 the outlier test rejects the growing errors
+// instead, and the restart holds the guard in acquisition.
+task automatic rollback_settings();
+  guard_settings(256);
+  apb_write(REG_OUTLIER_MULT, 0);
+  apb_write(REG_REJECT_RESTART, 0);
+endtask
+
+// Converged plant with the guard on, then a divergence through a step size
+// above the NLMS limit; returns the state read back right after the rollback
+task automatic rollback_case(string what, bit freeze_after, output real converged[48],
+                             output real restored[48], output real good[48]);
+  longint seen_at, freeze;
+  bit [31:0] status;
+  int mu_div = 32'h2_2000;
+  void'($value$plusargs("mu_div=%h", mu_div));
+  rollback_settings();
+  setup_reference(7);
+  apb_write(REG_COMMIT_INTERVAL, 128);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO, 0, 1, 6, 0, 1));
+  tick(2000);
+  expect_acquisition(0, what);
+
+  // The last timer commit; two clean windows later its snapshot is the last
+  // good copy
+  apb_write(REG_COMMIT_INTERVAL, 32'h000F_FFFF);
+  tick(900);
+  apb_read(REG_STATUS, status);
+  if (!status[6]) env.error($sformatf("%s: no valid last good copy", what));
+  read_active_bank(good);
+  read_state(converged);
+  $display("%s: state before the divergence within %.3e of the active bank", what, largest_move(
+           converged, good));
+
+  // Divergence, then a freeze within the cancel span of the rollback so that
+  // the state read back is the loaded one
+  apb_write(REG_MU, mu_div);
+  wait_counter(REG_CNT_FREEZE, 1, env.cycle + 4000, what, seen_at);
+  if (freeze_after) apb_write(REG_CTRL, ctrl_word(MODE_FREEZE, 0, 1, 6, 0, 1));
+  else apb_write(REG_MU, 32'h1_0000);
+  env.rec.note($sformatf("rollback seen %0h", seen_at));
+  if (freeze_after) read_state(restored);
+  read_counter(REG_CNT_FREEZE, freeze);
+  apb_read(REG_STATUS, status);
+  $display("%s: rollback seen in cycle %0d, %0d rollbacks, backoff %0d", what, seen_at, freeze,
+           status[9:7]);
+  if (status[9:7] == 0) env.error($sformatf("%s: no step backoff after the divergence", what));
+  else env.cover_hit("guard step backoff after a divergence");
+  expect_read(REG_IRQ_STATUS, 1 << IRQ_ROLLBACK, $sformatf("%s: IRQ_STATUS.ROLLBACK", what),
+              1 << IRQ_ROLLBACK);
+endtask
+
+// -----------------------------------------------------------------------------
+// Requirement target 3: outliers, clipping bursts and an out-of-band tone
+// -----------------------------------------------------------------------------
+// The parameter moves, the outlier accounting and the flags on the beats are
+// measured by check.py against the model's record of every update.
+task automatic test_target3_robustness();
+  longint burst_at[2], tone_at, rejected_start, rejected_end, count;
+  bit [31:0] status;
+  env.budget = 9000;
+  env.conv.paper_vectors();
+  env.conv.multitone(0.95);
+  start();
+  guard_settings();
+  setup_reference(7);
+  apb_write(REG_COMMIT_INTERVAL, 128);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  tick(2500);
+  expect_acquisition(0, "target 3 after convergence");
+
+  env.rec.note($sformatf("reference_state %0h", env.cycle));
+  env.sb.sndr_from = env.cycle;
+  env.rec.note($sformatf("metrics_from %0h", env.cycle));
+  env.rec.note("metrics_beats 4096");
+  env.rec.note($sformatf("lead %0d", env.path.lead));
+  env.rec.note("target 3");
+  env.outlier_rate = 0.01;
+  burst_at[0] = 16 * (env.cycle + 400);
+  burst_at[1] = 16 * (env.cycle + 2800);
+  tone_at = 16 * (env.cycle + 1400);
+  foreach (burst_at[i]) begin
+    env.conv.add_burst(burst_at[i], 1000, 3.0);
+    env.rec.note($sformatf("event burst %0h %0h", burst_at[i], burst_at[i] + 1000));
+  end
+  env.conv.add_tone(0.1, 0.85 * PI, 0.0, tone_at, tone_at + 5000);
+  env.rec.note($sformatf("event tone %0h %0h", tone_at, tone_at + 5000));
+
+  // Over-range rejections of each burst
+  foreach (burst_at[i]) begin
+    wait_cycle(burst_at[i] / 16 - 10);
+    read_counter(REG_CNT_REJ_OVR, rejected_start);
+    wait_cycle(burst_at[i] / 16 + 90);
+    read_counter(REG_CNT_REJ_OVR, rejected_end);
+    $display("target 3: burst %0d raised %0d over-range rejections", i,
+             rejected_end - rejected_start);
+    if (rejected_end == rejected_start)
+      env.error($sformatf("target 3: burst %0d raised no over-range rejection", i));
+  end
+
+  wait_cycle(env.sb.sndr_from + 4096 + 8);
+  read_counter(REG_CNT_OOB, count);
+  if (count == 0) env.error("target 3: the out-of-band tone raised no out-of-band event");
+  read_counter(REG_CNT_REJ_OUTLIER, count);
+  $display("target 3: %0d reserved samples replaced, %0d rejected as outliers", env.outliers,
+           count);
+  if (env.outliers == 0) env.error("target 3: no reserved sample was replaced");
+  read_counter(REG_CNT_FREEZE, count);
+  if (count != 0) env.error($sformatf("target 3: %0d watchdog rollbacks", count));
+  expect_acquisition(0, "target 3 at the end");
+  finish();
+endtask
+
+// -----------------------------------------------------------------------------
+// Design review R3: start-up and a model change with target-3 settings
+// -----------------------------------------------------------------------------
+task automatic test_guard_startup();
+  bit [31:0] status;
+  env.budget = 7500;
+  env.conv.paper_vectors();
+  env.conv.multitone(0.95);
+  start();
+  guard_settings();
+  setup_reference(7);
+  apb_write(REG_COMMIT_INTERVAL, 256);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  tick(2800);
+  expect_acquisition(0, "start-up");
+  expect_converged(1.0e-6, "start-up with the guard on");
+  env.cover_hit("guard acquisition exit after reset");
+
+  // Timing to bandwidth model: the plant and CTRL.MODEL change together
+  apb_write(REG_IRQ_STATUS, 32'hFF);
+  env.conv.bandwidth = 1;
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO, 1));
+  tick(4);
+  expect_acquisition(1, "model change");
+  apb_read(REG_STATUS, status);
+  if (status[6]) env.error("model change: the last good copy is still valid");
+  expect_read(REG_IRQ_STATUS, 1 << IRQ_ACQUIRE, "IRQ_STATUS.ACQUIRE after the model change",
+              1 << IRQ_ACQUIRE);
+  env.cover_hit("guard acquisition entry on a model change");
+  tick(3200);
+  expect_acquisition(0, "after the model change");
+  apb_write(REG_CTRL, ctrl_word(MODE_FREEZE, 1));
+  tick(40);
+  expect_converged(1.0e-6, "bandwidth model after the change");
+  expect_counter(REG_CNT_FREEZE, 0, "CNT_FREEZE");
+  finish();
+endtask
+
+// -----------------------------------------------------------------------------
+// Design review R10: large offsets at start-up are out of band, and the
+// estimator still converges
+// -----------------------------------------------------------------------------
+task automatic test_guard_oob_startup();
+  longint seen_at, count;
+  bit [31:0] status;
+  env.budget = 4500;
+  env.conv.paper_vectors();
+  // Offsets with an image at 0.875 pi. An offset pattern alternating at pi
+  // reads below the threshold at the monitor.
+  foreach (env.conv.alpha[k]) env.conv.alpha[k] += 0.1 * $cos(2.0 * PI * 7.0 * real'(k) / 16.0);
+  // A lower input keeps the converter out of clipping with the larger offsets
+  env.conv.multitone(0.7);
+  start();
+  guard_settings();
+  setup_reference(7);
+  apb_write(REG_COMMIT_INTERVAL, 128);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  wait_counter(REG_CNT_OOB, 1, 600, "start-up out-of-band flag", seen_at);
+  $display("start-up: out-of-band flag raised by cycle %0d", seen_at);
+  env.cover_hit("guard out-of-band flag at start-up");
+  tick(3000);
+  apb_read(REG_STATUS, status);
+  if (status[10]) env.error("out-of-band flag still set after convergence");
+  expect_acquisition(0, "large offsets");
+  apb_write(REG_CTRL, ctrl_word(MODE_FREEZE));
+  tick(40);
+  expect_converged(1.0e-6, "large offsets with the out-of-band flag");
+  finish();
+endtask
+
+// -----------------------------------------------------------------------------
+// Design review R2: rollback with updates in flight loads the last good bank
+// -----------------------------------------------------------------------------
+task automatic test_guard_rollback();
+  real converged[48], restored[48], good[48];
+  env.budget = 9000;
+  env.conv.paper_vectors();
+  env.conv.multitone(0.95);
+  start();
+  rollback_case("rollback", 1, converged, restored, good);
+  $display("rollback: state after the rollback differs from the last good bank by %.3e",
+           largest_move(restored, good));
+  foreach (restored[i])
+    if (q22(restored[i]) != q22(good[i])) begin
+      env.error($sformatf(
+                "rollback: parameter %0d reads %f, last good bank %f", i, restored[i], good[i]));
+      break;
+    end
+  env.cover_hit("guard rollback with updates in flight");
+  finish();
+endtask
+
+// -----------------------------------------------------------------------------
+// Design review R15: rollback with a common trim error restores the raw state
+// -----------------------------------------------------------------------------
+task automatic test_guard_rollback_trim();
+  real converged[48], restored[48], mean_beta, mean_phi;
+  env.budget = 9000;
+  env.conv.paper_vectors();
+  env.conv.multitone(0.95);
+  start();
+  // The trims are set for an ideal path, the path has 3 % more gain and
+  // 0.02 samples more delay
+  env.path.gain  = 1.0;
+  env.path.delay = 0.0;
+  rollback_case_trimmed(converged, restored);
+  mean_beta = 0.0;
+  mean_phi  = 0.0;
+  for (int k = 0; k < LANES; k++) begin
+    mean_beta += (converged[3*k+1] - env.conv.beta[k]) / LANES;
+    mean_phi += (converged[3*k+2] - env.conv.phi[k]) / LANES;
+  end
+  $display("rollback with trim error: common beta %.4f, common phi %.4f, move %.3e (limit 1e-3)",
+           mean_beta, mean_phi, largest_move(restored, converged));
+  if (mean_beta < 0.02 || mean_phi < 0.01)
+    env.error("rollback with trim error: the common trim error does not show in the state");
+  if (largest_move(restored, converged) > 1.0e-3)
+    env.error("rollback with trim error: a parameter is more than 1e-3 from its converged value");
+  finish();
+endtask
+
+task automatic rollback_case_trimmed(output real converged[48], output real restored[48]);
+  longint seen_at;
+  bit [31:0] status;
+  int mu_div = 32'h2_2000;
+  void'($value$plusargs("mu_div=%h", mu_div));
+  rollback_settings();
+  setup_reference(7);
+  env.path.gain  = 1.03;
+  env.path.delay = 0.02;
+  apb_write(REG_COMMIT_INTERVAL, 128);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO, 0, 1, 6, 0, 1));
+  tick(2600);
+  expect_acquisition(0, "rollback with trim error");
+  read_state(converged);
+  apb_read(REG_STATUS, status);
+  if (!status[6]) env.error("rollback with trim error: no valid last good copy");
+  apb_write(REG_MU, mu_div);
+  wait_counter(REG_CNT_FREEZE, 1, env.cycle + 4000, "rollback with trim error", seen_at);
+  apb_write(REG_CTRL, ctrl_word(MODE_FREEZE, 0, 1, 6, 0, 1));
+  env.rec.note($sformatf("rollback seen %0h", seen_at));
+  read_state(restored);
+  env.cover_hit("guard rollback with a common trim error");
+endtask
+
+// -----------------------------------------------------------------------------
+// Divergence: rollback, step backoff and recovery
+// -----------------------------------------------------------------------------
+task automatic test_guard_divergence();
+  real converged[48], restored[48], good[48];
+  longint freeze;
+  bit [31:0] status;
+  env.budget = 9000;
+  env.conv.paper_vectors();
+  env.conv.multitone(0.95);
+  start();
+  rollback_case("divergence", 0, converged, restored, good);
+
+  // The step size is restored at the rollback; the backoff unwinds one step
+  // a clean window
+  tick(1500);
+  apb_read(REG_STATUS, status);
+  if (status[9:7] != 0) env.error($sformatf("divergence: backoff still %0d", status[9:7]));
+  else env.cover_hit("guard step backoff recovered");
+  read_counter(REG_CNT_FREEZE, freeze);
+  if (freeze != 1) env.error($sformatf("divergence: %0d rollbacks, expected 1", freeze));
+  apb_write(REG_CTRL, ctrl_word(MODE_FREEZE, 0, 1, 6, 0, 1));
+  tick(40);
+  expect_converged(1.0e-6, "after the divergence");
+  finish();
+endtask
+
+// -----------------------------------------------------------------------------
+// Slow drift never trips the watchdog
+// -----------------------------------------------------------------------------
+task automatic test_guard_drift();
+  longint count;
+  env.budget = 9000;
+  env.conv.paper_vectors();
+  env.conv.multitone(0.95);
+  foreach (env.conv.alpha_drift[k]) begin
+    env.conv.alpha_drift[k] = (k % 2 == 0 ? 1.0 : -1.0) * 4.0e-8;
+    env.conv.beta_drift[k]  = 3.0e-8;
+    env.conv.phi_drift[k]   = (k % 3 == 0 ? -1.0 : 1.0) * 2.0e-8;
+  end
+  start();
+  guard_settings(256);
+  setup_reference(7);
+  apb_write(REG_COMMIT_INTERVAL, 128);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  tick(2000);
+  expect_acquisition(0, "drift");
+  apb_write(REG_IRQ_STATUS, 32'hFF);
+  tick(5500);
+  read_counter(REG_CNT_FREEZE, count);
+  if (count != 0) env.error($sformatf("drift: %0d watchdog rollbacks", count));
+  else env.cover_hit("guard clean windows under drift");
+  expect_read(REG_IRQ_STATUS, 0, "drift: IRQ_STATUS rollback and acquisition",
+              (1 << IRQ_ROLLBACK) | (1 << IRQ_ACQUIRE));
+  expect_acquisition(0, "drift at the end");
+  expect_converged(1.0e-6, "drift, tracked");
+  finish();
+endtask
+
+// -----------------------------------------------------------------------------
+// Design review R16: an offset step after a valid gap restarts acquisition
+// -----------------------------------------------------------------------------
+task automatic test_guard_reacquire();
+  longint gap_at, seen_at, count;
+  env.budget = 7000;
+  env.conv.paper_vectors();
+  env.conv.multitone(0.95);
+  start();
+  guard_settings();
+  setup_reference(7);
+  apb_write(REG_COMMIT_INTERVAL, 128);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  tick(2500);
+  expect_acquisition(0, "re-acquisition, before the step");
+  apb_write(REG_IRQ_STATUS, 32'hFF);
+
+  // Valid low for 40 clocks, and every offset 5e-3 higher after it
+  gap_at = env.cycle + 4;
+  env.add_gap(gap_at, 40);
+  wait_cycle(gap_at + 20);
+  foreach (env.conv.alpha[k]) env.conv.alpha[k] += 5.0e-3;
+  wait_counter(REG_CNT_REJ_OUTLIER, 8, env.cycle + 400, "offset step outliers", seen_at);
+  tick(200);
+  expect_read(REG_IRQ_STATUS, 1 << IRQ_ACQUIRE, "IRQ_STATUS.ACQUIRE after the offset step",
+              1 << IRQ_ACQUIRE);
+  env.cover_hit("guard acquisition restart on consecutive outliers");
+  tick(3000);
+  expect_acquisition(0, "re-acquisition, after the step");
+  read_counter(REG_CNT_REJ_OUTLIER, count);
+  $display("re-acquisition: %0d outliers rejected", count);
+  apb_write(REG_CTRL, ctrl_word(MODE_FREEZE));
+  tick(40);
+  expect_converged(1.0e-6, "re-acquisition");
+  finish();
+endtask

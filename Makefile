@@ -29,6 +29,8 @@ FLOW_HOME    ?= /opt/orfs/flow
 
 # Every run of a testbench uses this seed unless a test line sets its own.
 SEED         ?= 1
+# Cores for the test runner, coverage and mutants
+JOBS         ?= $(shell nproc 2> /dev/null || echo 2)
 T            ?=
 
 TOP_LIST     := rtl/mk_top.f
@@ -79,16 +81,26 @@ for file in $(1); do \
 done
 endef
 
-.PHONY: all ci venv lint lint-verilator lint-slang lint-verible lint-style format \
-        test coeffs-check study elab synth-stage synth pnr mutants-draw mutants \
+.PHONY: all ci venv lint lint-verilator lint-verilator-top lint-verilator-stage lint-slang lint-verible lint-style format \
+        test coeffs-check study elab synth-stage synth synth-unit synth-unit-sta synth-stage-hold synth-glue \
+        synth-table pnr mutants-draw mutants \
         coverage formal clean help
 
 all: ci
 
-ci: lint test elab formal mutants coverage
+# The checks of ci run side by side, half as many as there are cores, and
+# coverage runs last because it takes the runs of test.
+CI_PARALLEL ?= $(shell n=$$(nproc 2> /dev/null || echo 2); echo $$(( n > 9 ? 5 : (n + 1) / 2 )))
+
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -O -j $(CI_PARALLEL) lint test elab formal mutants || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	exit $$status
 
 help:
 	@echo "targets: venv lint format test elab coeffs-check study synth-stage synth pnr"
+	@echo "         synth-unit synth-unit-sta synth-stage-hold synth-glue synth-table"
 	@echo "         mutants-draw mutants coverage formal clean   (ci = lint test elab formal mutants coverage)"
 
 # -----------------------------------------------------------------------------
@@ -118,12 +130,43 @@ FORCE:
 # -----------------------------------------------------------------------------
 lint: lint-verilator lint-slang lint-verible lint-style
 
-lint-verilator:
+# Six full stages take most of the Verilator time on mk_top, so mk_top is
+# linted with a copy of mk_gsi_stage that keeps only its header and port
+# declarations, and one full stage is linted on its own. Slang still reads the
+# whole design.
+LINT_STUB := $(BUILD)/lint/stub/mk_gsi_stage.v
+
+# stage_stub: header, includes and port declarations of the stage, outputs tied
+define stage_stub
+awk 'header { print; if ($$0 ~ /^\);/) header = 0; next } \
+  done { next } \
+  /^[ \t]*`include/ || /^[ \t]*\/\/ verilator lint_(off|on)/ { print; next } \
+  /^[ \t]*(input|output)[ \t]/ { seen = 1; line = $$0; sub(/output reg/, "output wire", line); \
+    print line; if ($$1 == "output") { name = $$NF; sub(/;$$/, "", name); outputs[++count] = name }; \
+    next } \
+  /^[ \t]*(\/\/.*)?$$/ { next } \
+  seen { done = 1 } \
+  END { for (i = 1; i <= count; i++) printf "  assign %s = 0;\n", outputs[i]; print "endmodule" }' \
+  header=1 rtl/mk_gsi_stage.v > $(LINT_STUB)
+endef
+
+lint-verilator: lint-verilator-top lint-verilator-stage
+
+lint-verilator-top:
 	@$(call require_tools,$(VERILATOR))
-	@$(call require_files,$(TOP_LIST) $(STAGE_LIST) $(WAIVERS))
+	@$(call require_files,$(TOP_LIST) $(WAIVERS) rtl/mk_gsi_stage.v)
+	@mkdir -p $(dir $(LINT_STUB))
+	@$(stage_stub)
+	@grep -q '^  output wire' $(LINT_STUB) || { echo "ERROR: no ports in $(LINT_STUB)"; exit 1; }
+	@{ grep -v '^rtl/mk_gsi_' $(TOP_LIST); echo $(abspath $(LINT_STUB)); } > $(BUILD)/lint/mk_top_stub.f
+	@printf '`verilator_config\nlint_off -file "%s"\n' $(abspath $(LINT_STUB)) > $(BUILD)/lint/stub.vlt
+	$(VERILATOR_LINT) -f $(BUILD)/lint/mk_top_stub.f --top-module mk_top $(WAIVERS) \
+	  $(BUILD)/lint/stub.vlt 2>&1 | tee $(BUILD)/lint/verilator_mk_top.log
+
+lint-verilator-stage:
+	@$(call require_tools,$(VERILATOR))
+	@$(call require_files,$(STAGE_LIST) $(WAIVERS))
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR_LINT) -f $(TOP_LIST) --top-module mk_top $(WAIVERS) \
-	  2>&1 | tee $(BUILD)/lint/verilator_mk_top.log
 	$(VERILATOR_LINT) -f $(STAGE_LIST) --top-module mk_gsi_stage $(WAIVERS) \
 	  2>&1 | tee $(BUILD)/lint/verilator_mk_gsi_stage.log
 
@@ -167,10 +210,13 @@ format:
 # -----------------------------------------------------------------------------
 # Simulation and model tests
 # -----------------------------------------------------------------------------
+# The testbenches are built with coverage points, so make coverage can take
+# these runs instead of building and running everything again.
 test: $(VENV_STAMP)
-	@$(call require_tools,$(VERILATOR))
+	@$(call require_tools,$(VERILATOR) verilator_coverage)
 	$(VENV_PYTHON) scripts/run_tests.py --build $(BUILD)/ci/test --seed $(SEED) \
-	  --python $(VENV_PYTHON) $(if $(T),--select '$(T)')
+	  --python $(VENV_PYTHON) --coverage --jobs $(JOBS) --timeout 900 --build-timeout 2400 \
+	  $(if $(T),--select '$(T)')
 
 coeffs-check: $(VENV_STAMP)
 	$(VENV_PYTHON) scripts/design_coeffs.py --check
@@ -191,6 +237,8 @@ study: $(VENV_STAMP)
 LATCH_CELLS := t:$$dlatch t:$$adlatch t:$$sr t:$$dlatchsr t:$$_DLATCH* t:$$_SR*
 STATE_CELLS := t:$$*dff* t:$$ff t:$$_*DFF* t:$$_FF_ t:$$mem*
 ELAB_SPLIT  ?= mk_gsi_stage
+# RAM macros are black boxes, as synthesis sees them
+ELAB_MACROS := fakeregfile_64x64
 
 # elab_checks: the checks on a design that proc has run on
 #   $(1) log name
@@ -204,7 +252,7 @@ define elab_checks
 endef
 
 ELAB_TOP_SCRIPT = \
-  read_slang -f $(TOP_LIST) --top mk_top $(addprefix --blackboxed-module ,$(ELAB_SPLIT)); \
+  read_slang -f $(TOP_LIST) --top mk_top $(addprefix --blackboxed-module ,$(ELAB_SPLIT) $(ELAB_MACROS)); \
   hierarchy -check -top mk_top; \
   proc; \
   $(call elab_checks,mk_top)
@@ -243,26 +291,31 @@ elab:
 # -----------------------------------------------------------------------------
 ORFS = env -u MAKEFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 
-# A full stage is mapped module by module with the ABC area script. Flat
-# mapping with the speed script did not finish within an hour. Nets between
-# modules are left unbuffered, so paths from high-fanout registers read slow.
+# A full stage keeps one Pass 1 slot, one Pass 2 lane and the aGSI unit as
+# modules, flattens everything inside them and maps each distinct module once
+# with the ABC area script (syn/stage/hierarchy.tcl). Flat mapping with the
+# speed script did not finish within an hour.
 ORFS_STAGE = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(BUILD)/syn/stage) DESIGN_NAME=mk_gsi_stage \
-  SYN_FILE_LIST=$(STAGE_LIST) SYNTH_HIERARCHICAL=1 ABC_AREA=1
-ORFS_TOP   = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(abspath $(BUILD)/syn/top) DESIGN_NAME=mk_top \
-  SYN_FILE_LIST=$(TOP_LIST)
+  SYN_FILE_LIST=$(STAGE_LIST) ABC_AREA=1 \
+  SYNTH_CANONICALIZE_TCL=$(abspath syn/stage/hierarchy.tcl)
 ORFS_PNR   = $(ORFS) DESIGN_CONFIG=$(abspath syn/stage/config.mk) \
   WORK_HOME=$(abspath $(BUILD)/syn/pnr)
 
-# run_sta: time a synthesized netlist at the slow corner and write a report
-#   $(1) flow command, $(2) top module, $(3) report file
+# run_sta: time a synthesized netlist at one corner and write a report
+#   $(1) flow command, $(2) top module, $(3) report file,
+#   $(4) corner and check (WC setup when empty, or BC hold), $(5) boundary netlist
 define run_sta
 netlist=$$($(1) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v; \
-libs=$$($(1) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p'); \
+corner=$(or $(word 1,$(4)),WC); \
+libs=$$($(1) print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: *//p"); \
 test -f $$netlist || { echo "ERROR: $$netlist is missing"; exit 1; }; \
+if [ -z "$$(find $$netlist syn/constraint.sdc syn/sta.tcl syn/config.mk $(5) -newer $(3) 2> /dev/null)" ] && \
+   [ -f $(3) ]; then echo "$(3) is newer than its inputs"; else \
 NETLIST=$$netlist TOP=$(2) LIB_FILES="$$libs" SDC_FILE=syn/constraint.sdc \
-  REPORT=$(3) $(STA) -no_init -no_splash -exit syn/sta.tcl
+  CORNER=$$corner CHECK=$(or $(word 2,$(4)),setup) BOUNDARY_NETLIST=$(5) \
+  REPORT=$(3).new $(TIME) -o $(3).time $(STA) -no_init -no_splash -exit syn/sta.tcl && \
+  mv $(3).new $(3); fi
 endef
 
 synth-stage:
@@ -272,14 +325,122 @@ synth-stage:
 	$(ORFS_STAGE) synth
 	@$(call run_sta,$(ORFS_STAGE),mk_gsi_stage,$(BUILD)/syn/stage_report.txt)
 	@cat $(BUILD)/syn/stage_report.txt
+	@netlist=$$($(ORFS_STAGE) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v; \
+	libs=$$($(ORFS_STAGE) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p'); \
+	NETLIST=$$netlist TOP=mk_gsi_stage LIB_FILES="$$libs" SDC_FILE=syn/constraint.sdc \
+	  REPORT=$(BUILD)/syn/stage_modules.txt $(STA) -no_init -no_splash -exit syn/stage/module_sta.tcl
+	@cat $(BUILD)/syn/stage_modules.txt
 
+# The whole design does not fit the machine flat, so make synth maps every
+# distinct unit of mk_top on its own, one at a time, with the stage through
+# synth-stage. Each netlist is timed for setup at the slow corner and for hold
+# at the fast corner. The glue of mk_top is then mapped with every unit as a
+# black box and timed against one flop per unit port bit.
+SYNTH_UNITS := mk_ingest mk_ogcorr mk_calsched mk_bweq mk_axis_out mk_regs \
+               mk_pbank mk_farrow_est mk_nlms mk_guard
+SYNTH_BOXES := $(SYNTH_UNITS) mk_gsi_stage
+SYNTH_TABLE := $(BUILD)/syn/synth_table.txt
+UNIT        ?=
+TIME        := /usr/bin/time -f '%e s %M KB'
+
+# The flow counts the quarter-wave cosine table (2048 x 17 bits) as a memory,
+# although it is mapped to gates, so the memory limit of the units is raised
+# above its size.
+ORFS_UNIT  = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(BUILD)/syn/unit/$(1)) DESIGN_NAME=$(1) \
+  SYN_FILE_LIST=rtl/$(1).f SYNTH_MEMORY_MAX_BITS=40000
+ORFS_GLUE  = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(BUILD)/syn/glue) DESIGN_NAME=mk_top \
+  SYN_FILE_LIST=$(TOP_LIST) SYNTH_BLACKBOXES='$(SYNTH_BOXES)' \
+  VERILOG_FILES='$(abspath rtl/mk_top.v $(BUILD)/syn/glue/boundary.v)'
+
+# Netlists whose ports the glue takes
+unit_netlist  = $(BUILD)/syn/unit/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+STAGE_NETLIST ?= $(BUILD)/syn/stage/results/asap7/mk_gsi_stage/base/1_2_yosys.v
+
+# rtl_state: commit, local changes and source digest of a file list, kept
+# as it was while the digest is unchanged, because the flow then reuses the
+# netlist
+#   $(1) file list, $(2) output file
+define rtl_state
+files=$$(sed -n 's:^\(rtl/[^ ]*\.v\)$$:\1:p' $(1)); \
+digest=$$(cat $$files rtl/*.vh | sha1sum | cut -c1-10); \
+grep -qs "^digest   $$digest" $(2) || \
+{ echo "commit   $$(git rev-parse --short HEAD 2> /dev/null || echo none)"; \
+  echo "changed  $$(git status --porcelain -- $$files rtl/*.vh 2> /dev/null | wc -l) files"; \
+  echo "digest   $$digest"; \
+  echo "taken    $$(date -u '+%Y-%m-%d %H:%M UTC')"; } > $(2)
+endef
+
+# One unit: rtl/$(UNIT).f to a netlist, then both corners
+synth-unit:
+	@test -n "$(UNIT)" || { echo "ERROR: set UNIT=<module>"; exit 1; }
+	@$(call require_tools,$(YOSYS) $(STA))
+	@$(call require_files,rtl/$(UNIT).f $(FLOW_HOME)/Makefile)
+	@mkdir -p $(BUILD)/syn/unit/$(UNIT)
+	@state=$(BUILD)/syn/unit/$(UNIT)/rtl_state.txt; before=$$(cat $$state 2> /dev/null || true); \
+	$(call rtl_state,rtl/$(UNIT).f,$$state); \
+	if [ "$$before" != "$$(cat $$state)" ]; then $(call ORFS_UNIT,$(UNIT)) clean_synth > /dev/null; fi
+	$(call ORFS_UNIT,$(UNIT)) $$($(call ORFS_UNIT,$(UNIT)) print-RESULTS_DIR | \
+	  sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v
+	@$(call run_sta,$(call ORFS_UNIT,$(UNIT)),$(UNIT),$(BUILD)/syn/unit/$(UNIT)/setup_WC.txt)
+	@$(call run_sta,$(call ORFS_UNIT,$(UNIT)),$(UNIT),$(BUILD)/syn/unit/$(UNIT)/hold_BC.txt,BC hold)
+	@for report in setup_WC hold_BC; do sed -n '1,/^$$/p' $(BUILD)/syn/unit/$(UNIT)/$$report.txt; done
+
+# Both corners of a unit netlist that synth-unit wrote, without synthesis.
+# The flow takes only the clock period from the SDC, so a change of the port
+# budgets needs no new netlist.
+synth-unit-sta:
+	@test -n "$(UNIT)" || { echo "ERROR: set UNIT=<module>"; exit 1; }
+	@$(call require_tools,$(STA))
+	@$(call run_sta,$(call ORFS_UNIT,$(UNIT)),$(UNIT),$(BUILD)/syn/unit/$(UNIT)/setup_WC.txt)
+	@$(call run_sta,$(call ORFS_UNIT,$(UNIT)),$(UNIT),$(BUILD)/syn/unit/$(UNIT)/hold_BC.txt,BC hold)
+	@for report in setup_WC hold_BC; do sed -n '1,/^$$/p' $(BUILD)/syn/unit/$(UNIT)/$$report.txt; done
+
+# Hold of the stage netlist that synth-stage wrote
+synth-stage-hold:
+	@$(call require_tools,$(STA))
+	@$(call run_sta,$(ORFS_STAGE),mk_gsi_stage,$(BUILD)/syn/stage/hold_BC.txt,BC hold)
+	@cp $(BUILD)/syn/stage_report.txt $(BUILD)/syn/stage/setup_WC.txt
+
+# mk_top.v alone with every unit as a black box. The ports of each unit come
+# from its netlist, so the glue runs after the units.
+synth-glue:
+	@$(call require_tools,$(YOSYS) $(STA))
+	@$(call require_files,rtl/mk_top.v $(FLOW_HOME)/Makefile)
+	@mkdir -p $(BUILD)/syn/glue
+	@printf '%s\n' +incdir+rtl rtl/mk_top.v > $(BUILD)/syn/glue/mk_top_glue.f
+	@$(call rtl_state,$(BUILD)/syn/glue/mk_top_glue.f,$(BUILD)/syn/glue/rtl_state.txt)
+	$(PYTHON) syn/boundary.py $(BUILD)/syn/glue/boundary.v \
+	  $(foreach unit,$(SYNTH_UNITS),$(unit)=$(call unit_netlist,$(unit))) \
+	  mk_gsi_stage=$(STAGE_NETLIST)
+	$(ORFS_GLUE) $$($(ORFS_GLUE) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v
+	@$(call run_sta,$(ORFS_GLUE),mk_top,$(BUILD)/syn/glue/setup_WC.txt,,$(BUILD)/syn/glue/boundary.v)
+	@$(call run_sta,$(ORFS_GLUE),mk_top,$(BUILD)/syn/glue/hold_BC.txt,BC hold,$(BUILD)/syn/glue/boundary.v)
+	@for report in setup_WC hold_BC; do sed -n '1,/^$$/p' $(BUILD)/syn/glue/$$report.txt; done
+
+synth-table:
+	$(PYTHON) syn/synth_table.py --out $(SYNTH_TABLE) \
+	  $(foreach unit,$(SYNTH_UNITS),$(unit)=$(BUILD)/syn/unit/$(unit)) \
+	  mk_gsi_stage=$(BUILD)/syn/stage glue=$(BUILD)/syn/glue
+	@cat $(SYNTH_TABLE)
+
+# Units run one after the other to bound the memory.
 synth:
 	@$(call require_tools,$(YOSYS) $(STA))
-	@$(call require_files,$(TOP_LIST) $(FLOW_HOME)/Makefile)
-	@mkdir -p $(BUILD)/syn
-	$(ORFS_TOP) synth
-	@$(call run_sta,$(ORFS_TOP),mk_top,$(BUILD)/syn/top_report.txt)
-	@cat $(BUILD)/syn/top_report.txt
+	@status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit || status=1; \
+	done; \
+	mkdir -p $(BUILD)/syn/stage; \
+	state=$(BUILD)/syn/stage/rtl_state.txt; before=$$(cat $$state 2> /dev/null || true); \
+	$(call rtl_state,$(STAGE_LIST),$$state); \
+	if [ "$$before" != "$$(cat $$state)" ]; then $(ORFS_STAGE) clean_synth > /dev/null; fi; \
+	{ $(MAKE) --no-print-directory synth-stage && \
+	  $(MAKE) --no-print-directory synth-stage-hold; } || status=1; \
+	$(MAKE) --no-print-directory synth-glue || status=1; \
+	$(MAKE) --no-print-directory synth-table || status=1; \
+	exit $$status
 
 # The reduced stage is timed after synthesis, before the layout steps start.
 pnr:
@@ -300,7 +461,8 @@ mutants-draw:
 
 mutants: $(VENV_STAMP)
 	@$(call require_tools,$(VERILATOR) eqy $(YOSYS))
-	$(VENV_PYTHON) scripts/run_mutants.py --build $(BUILD)/mutants --seed $(SEED) --timeout 1800
+	$(VENV_PYTHON) scripts/run_mutants.py --build $(BUILD)/mutants --seed $(SEED) --timeout 1800 \
+	  --jobs $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Formal proofs and coverage
@@ -309,10 +471,12 @@ formal:
 	@$(call require_tools,sby $(YOSYS) yices-smt2)
 	dv/formal/run_formal.sh $(abspath $(BUILD)/formal)
 
+# The runs of make test are taken when they cover every unit and top-level
+# test and no source is newer, otherwise the suite runs here.
 coverage: $(VENV_STAMP)
 	@$(call require_tools,$(VERILATOR) verilator_coverage)
 	$(VENV_PYTHON) scripts/coverage.py --build $(BUILD)/coverage --seed $(SEED) \
-	  --python $(VENV_PYTHON)
+	  --python $(VENV_PYTHON) --jobs $(JOBS) --from $(BUILD)/ci/test
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/ci $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal \

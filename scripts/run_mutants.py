@@ -37,29 +37,37 @@ def make_copy(target):
     (target / "build/venv").symlink_to((ROOT / "build/venv").resolve())
 
 
-def run_test(tree, test, seed, timeout):
-    """Run one test in a tree; return (status, kind, seconds, log)."""
+def run_tests(tree, tests, seed, timeout, jobs):
+    """Run tests in a tree; return {test: (status, kind, seconds, log)}."""
     command = [str(ROOT / "build/venv/bin/python"), "scripts/run_tests.py",
                "--build", "build/ci/test", "--seed", str(seed),
                "--python", str(ROOT / "build/venv/bin/python"),
-               "--select", test, "--timeout", str(timeout), "--jobs", "1"]
+               "--select", ",".join(tests), "--timeout", str(timeout), "--jobs", str(jobs)]
     start = time.monotonic()
     with open(tree / "run.log", "w") as log:
         subprocess.run(command, cwd=tree, stdin=subprocess.DEVNULL, stdout=log,
                        stderr=subprocess.STDOUT)
     seconds = time.monotonic() - start
     results_path = tree / "build/ci/test/results.json"
-    if not results_path.is_file():
-        return "missing", "", seconds, tree / "run.log"
-    results = json.loads(results_path.read_text())
-    # A unit name stands for every run of that unit
-    entries = [entry for name, entry in sorted(results.items())
-               if name == test or name.startswith(test + ".")]
-    if not entries:
-        return "missing", "", seconds, tree / "run.log"
-    failing = [entry for entry in entries if entry["status"] != "PASS"]
-    entry = failing[0] if failing else entries[0]
-    return entry["status"], entry["kind"], seconds, entry["log"] or "run.log"
+    results = json.loads(results_path.read_text()) if results_path.is_file() else {}
+    outcomes = {}
+    for test in tests:
+        # A unit name stands for every run of that unit
+        entries = [entry for name, entry in sorted(results.items())
+                   if name == test or name.startswith(test + ".")]
+        if not entries:
+            outcomes[test] = ("missing", "", seconds, tree / "run.log")
+            continue
+        failing = [entry for entry in entries if entry["status"] != "PASS"]
+        entry = failing[0] if failing else entries[0]
+        spent = sum(item["seconds"] for item in entries) if len(tests) > 1 else seconds
+        outcomes[test] = (entry["status"], entry["kind"], spent, entry["log"] or "run.log")
+    return outcomes
+
+
+def run_test(tree, test, seed, timeout):
+    """Run one test in a tree; return (status, kind, seconds, log)."""
+    return run_tests(tree, [test], seed, timeout, 1)[test]
 
 
 def apply_row(tree, row):
@@ -103,8 +111,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1, help="Verilator seed")
     parser.add_argument("--ids", default="", help="row ids to run, comma separated")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per run, s")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
-                        help="rows run side by side")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="cores in use at once; rows run side by side on two each")
     args = parser.parse_args()
 
     build = ROOT / args.build
@@ -117,14 +125,15 @@ def main():
         print("ERROR: no mutant rows to run")
         return 1
 
-    # Clean-tree run of every named test
+    # Clean-tree run of every named test, all in one runner call
     baseline = {}
     tests = sorted({row["test"] for row in rows if row["test"]})
     if tests:
         tree = build / "baseline"
         make_copy(tree)
+        outcomes = run_tests(tree, tests, args.seed, args.timeout, args.jobs)
         for test in tests:
-            status, kind, seconds, _ = run_test(tree, test, args.seed, args.timeout)
+            status, kind, seconds, _ = outcomes[test]
             baseline[test] = status
             print(f"baseline {test}: {status} {kind} ({seconds:.0f} s)", flush=True)
 
@@ -161,8 +170,11 @@ def main():
         print(f"{row['id']:5} {row['unit']:16} {result:13} {test} {detail}", flush=True)
         return row, result, detail
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(run_row, rows))
+    # Rows with a proof start first, because the proof is the longest step.
+    order = sorted(rows, key=lambda row: not row["waiver"].startswith("equivalent:"))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        finished = dict(zip([row["id"] for row in order], pool.map(run_row, order)))
+    results = [finished[row["id"]] for row in rows]
 
     # Report table
     counts = {}

@@ -14,6 +14,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -24,6 +25,14 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-O2", "-j", "2",
 ]
+
+# Coverage build: line and branch points and SVA and covergroup cover points.
+# The tap sums and the cosine table hold about 20,000 of the 25,000 point
+# instances of the top-level build and more than triple its compile time, so
+# the top-level build leaves them out. Their figures come from the unit
+# testbenches.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+TOP_UNINSTRUMENTED = ["rtl/mk_gsi_tap_sum.v", "rtl/mk_cos_table.vh"]
 
 PASS_MARK = "TEST PASSED"
 FAIL_MARKS = ("TEST FAILED", "%Error")
@@ -205,10 +214,20 @@ def run_step(group, test, build, timeout):
         test.detail = last_line(test.log)
 
 
-def build_sim(group, build, python, timeout):
+def build_sim(group, build, python, timeout, coverage=False):
     """Run the optional generator and build the testbench; return an error text or None."""
     directory = build / group.name
     directory.mkdir(parents=True, exist_ok=True)
+    file_list = group.file_list
+    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    if coverage and group.name == "top" and TOP_UNINSTRUMENTED:
+        config = directory / "coverage.vlt"
+        config.write_text("`verilator_config\n" + "".join(
+            f'coverage_off -file "{name}"\n' for name in TOP_UNINSTRUMENTED))
+        file_list = directory / "coverage.f"
+        file_list.write_text(f"// {group.tb_file.name} and its sources, coverage off in "
+                             f"{len(TOP_UNINSTRUMENTED)} files\n"
+                             f"-f {group.file_list.relative_to(ROOT)}\n{config.resolve()}\n")
 
     generator = group.directory / "gen.py"
     if generator.is_file():
@@ -217,11 +236,11 @@ def build_sim(group, build, python, timeout):
         if code != 0:
             return f"gen.py failed, see {rel(directory / 'gen.log')}"
 
-    command = ["verilator"] + VERILATOR_FLAGS + [
+    command = ["verilator"] + flags + [
         "--top-module", group.top,
         "--Mdir", directory / "obj",
         "-o", group.top,
-        "-f", group.file_list.relative_to(ROOT),
+        "-f", rel(file_list),
     ]
     if group.tb_file.name not in group.file_list.read_text():
         command.append(group.tb_file.relative_to(ROOT))
@@ -233,13 +252,25 @@ def build_sim(group, build, python, timeout):
     return None
 
 
-def run_sim(group, test, build, seed, timeout, python=sys.executable):
+def coverage_file(build, group, test):
+    run_name = test.name.split(".", 1)[1] if "." in test.name else "run"
+    return build / group.name / f"{run_name}.dat"
+
+
+def run_sim(group, test, build, seed, timeout, python=sys.executable, coverage=False):
     directory = build / group.name
     run_name = test.name.split(".", 1)[1] if "." in test.name else "run"
     test.log = directory / f"{run_name}.log"
     plusargs = list(test.plusargs)
     if not any(p.startswith("+verilator+seed+") for p in plusargs):
         plusargs.insert(0, f"+verilator+seed+{seed}")
+    if coverage:
+        data = coverage_file(build, group, test)
+        data.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{data.resolve()}")
+    # Runs of one testbench go side by side, so each writes to its own folder.
+    if group.name == "top" and not any(p.startswith("+outdir=") for p in plusargs):
+        plusargs.append(f"+outdir={(directory / run_name).resolve()}")
     command = [directory / "obj" / group.top, "+verilator+rand+reset+2",
                f"+build_dir={directory.resolve()}"] + plusargs
     code, test.seconds = run_command(command, test.log, timeout)
@@ -283,6 +314,28 @@ def check_run(group, test, run_dir, python):
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
+class Cores:
+    """Counts the cores that builds and runs hold; a build holds two."""
+
+    def __init__(self, total):
+        self.total = max(1, total)
+        self.free = self.total
+        self.condition = threading.Condition()
+
+    def take(self, count):
+        count = min(count, self.total)
+        with self.condition:
+            while self.free < count:
+                self.condition.wait()
+            self.free -= count
+        return count
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/ci/test", help="build folder")
@@ -291,8 +344,10 @@ def main():
     parser.add_argument("--select", default="", help="test names or patterns, comma or space separated")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per run, s")
     parser.add_argument("--build-timeout", type=int, default=1800, help="wall-clock limit per build, s")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
-                        help="builds run side by side")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="cores in use at once: a build takes two, a run one")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with coverage points and write a data file per run")
     args = parser.parse_args()
 
     build = (ROOT / args.build) if not Path(args.build).is_absolute() else Path(args.build)
@@ -306,49 +361,80 @@ def main():
         print(f"ERROR: no test matches '{args.select}'")
         return 1
 
-    # Builds run side by side, two compile jobs each
-    builds = {}
-    to_build = [g for g in groups if g.kind == "sim"
-                and any(t in tests and t.error is None for t in g.tests)]
+    # Run times of the last run, so the longest runs start first
+    last_seconds = {}
+    try:
+        last = json.loads((build / "results.json").read_text())
+        last_seconds = {name: entry.get("seconds", 0.0) for name, entry in last.items()}
+    except (OSError, ValueError):
+        pass
+    (build / "results.json").unlink(missing_ok=True)
 
-    def timed_build(group):
-        start = time.monotonic()
-        error = build_sim(group, build, args.python, args.build_timeout)
-        print(f"{'BUILD':6} {group.name:40} {time.monotonic() - start:7.1f} s  "
-              f"{'failed' if error else 'done'}", flush=True)
-        return error
+    cores = Cores(args.jobs)
+    lock = threading.Lock()
+    start_time = time.monotonic()
 
-    workers = max(1, min(args.jobs, len(to_build)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        # The largest build starts first
-        order = sorted(to_build, key=lambda g: g.name != "top")
-        futures = {g.name: pool.submit(timed_build, g) for g in order}
-        for name, future in futures.items():
-            builds[name] = future.result()
+    def show(text):
+        with lock:
+            print(text, flush=True)
 
-    for group in groups:
-        chosen = [t for t in group.tests if t in tests]
-        if not chosen:
-            continue
-        pending = [t for t in chosen if t.error is None]
-        for test in chosen:
-            if test.error is not None:
-                fail(test, "build", test.error)
-        if group.kind == "sim" and pending:
-            error = builds.get(group.name)
-            if error:
-                for test in pending:
-                    fail(test, "build", error)
-                pending = []
-        for test in pending:
+    for test in tests:
+        if test.error is not None:
+            fail(test, "build", test.error)
+            show(report_line(test, known))
+
+    def run_one(group, test):
+        held = cores.take(1)
+        try:
             if group.kind == "step":
                 run_step(group, test, build, args.timeout)
             else:
-                run_sim(group, test, build, args.seed, args.timeout, args.python)
-        for test in chosen:
-            report(test, known)
+                run_sim(group, test, build, args.seed, args.timeout, args.python,
+                        coverage=args.coverage)
+        finally:
+            cores.give(held)
+        show(report_line(test, known))
 
-    # Summary
+    def build_and_run(group, pending, pool):
+        held = cores.take(2)
+        try:
+            begin = time.monotonic()
+            error = build_sim(group, build, args.python, args.build_timeout,
+                              coverage=args.coverage)
+        finally:
+            cores.give(held)
+        show(f"{'BUILD':6} {group.name:40} {time.monotonic() - begin:7.1f} s  "
+             f"{'failed' if error else 'done'}")
+        if error:
+            for test in pending:
+                fail(test, "build", error)
+                show(report_line(test, known))
+            return []
+        pending = sorted(pending, key=lambda t: -last_seconds.get(t.name, 0.0))
+        return [pool.submit(run_one, group, test) for test in pending]
+
+    # Builds start largest first, and each build's runs start as soon as it is done.
+    work = []
+    for group in groups:
+        pending = [t for t in group.tests if t in tests and t.error is None]
+        if pending:
+            work.append((group, pending))
+    work.sort(key=lambda item: (item[0].kind != "sim", item[0].name != "top"))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(tests) + len(work)) as pool:
+        futures = []
+        for group, pending in work:
+            if group.kind == "sim":
+                futures.append(pool.submit(build_and_run, group, pending, pool))
+            else:
+                futures += [pool.submit(run_one, group, test) for test in pending]
+        while futures:
+            future = futures.pop(0)
+            result = future.result()
+            if isinstance(result, list):
+                futures += result
+    show(f"all runs done in {time.monotonic() - start_time:.0f} s with {cores.total} cores")
+
+    # Summary in collection order
     passed = sum(1 for t in tests if t.status == "PASS")
     failed = len(tests) - passed
     unexpected = [t for t in tests if t.status == "FAIL" and t.name not in known]
@@ -357,10 +443,18 @@ def main():
     names = {t.name for g in groups for t in g.tests}
     for name in sorted(set(known) - names):
         print(f"NOTE   {name} is listed in dv/known_failures.txt but no such test exists")
+    for test in unexpected:
+        print(report_line(test, known))
 
-    results = {t.name: {"status": t.status, "kind": t.kind, "known": t.name in known,
-                        "seconds": round(t.seconds, 1), "detail": t.detail,
-                        "log": str(rel(t.log)) if t.log else ""} for t in tests}
+    results = {}
+    for test in tests:
+        entry = {"status": test.status, "kind": test.kind, "known": test.name in known,
+                 "seconds": round(test.seconds, 1), "detail": test.detail,
+                 "log": str(rel(test.log)) if test.log else ""}
+        if args.coverage and test.group.kind == "sim":
+            data = coverage_file(build, test.group, test)
+            entry["coverage"] = str(rel(data)) if data.is_file() else ""
+        results[test.name] = entry
     (build / "results.json").write_text(json.dumps(results, indent=2) + "\n")
 
     print(f"known failures: {xfail} XFAIL, {xpass} XPASS; unexpected failures: {len(unexpected)}")
@@ -370,7 +464,7 @@ def main():
     return 1 if unexpected else 0
 
 
-def report(test, known):
+def report_line(test, known):
     if test.status == "PASS":
         label = "XPASS" if test.name in known else "PASS"
     else:
@@ -380,7 +474,7 @@ def report(test, known):
         line += f"  [{rel(test.log)}]"
     if test.name in known:
         line += f"  (known: {known[test.name]})"
-    print(line.rstrip(), flush=True)
+    return line.rstrip()
 
 
 if __name__ == "__main__":

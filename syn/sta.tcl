@@ -1,10 +1,27 @@
 # =============================================================================
-# sta.tcl : post-synthesis timing at the slow corner
+# sta.tcl : post-synthesis timing of one corner
 # =============================================================================
-# Environment: NETLIST, TOP, LIB_FILES, SDC_FILE, REPORT
+# Environment: NETLIST, TOP, LIB_FILES, SDC_FILE, REPORT, and optionally
+# CHECK (setup, the default, or hold), CORNER (label) and BOUNDARY_NETLIST
+
+set check  [expr {[info exists ::env(CHECK)] ? $::env(CHECK) : "setup"}]
+set corner [expr {[info exists ::env(CORNER)] ? $::env(CORNER) : "WC"}]
+if { $check eq "setup" } {
+  set delay_type max
+} elseif { $check eq "hold" } {
+  set delay_type min
+} else {
+  error "CHECK must be setup or hold, not $check"
+}
 
 foreach lib $::env(LIB_FILES) {
   read_liberty $lib
+}
+
+# Unit boundaries of the top-level glue, one flop per port bit
+set boundary [expr {[info exists ::env(BOUNDARY_NETLIST)] && $::env(BOUNDARY_NETLIST) ne ""}]
+if { $boundary } {
+  read_verilog $::env(BOUNDARY_NETLIST)
 }
 read_verilog $::env(NETLIST)
 link_design $::env(TOP)
@@ -19,18 +36,23 @@ set_false_path -from [get_ports rst_n]
 set group_limit    5
 set endpoint_limit 50000
 
-set cells   [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]
+# The boundary flops of the glue are not counted.
+if { $boundary } {
+  set cells [llength [get_cells -filter "is_hierarchical == 0" *]]
+} else {
+  set cells [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]
+}
 set period  [get_property [get_clocks clk] period]
-set slack   [worst_slack -max]
-set tns     [total_negative_slack -max]
-set failing [sta::endpoint_violation_count max]
+set slack   [worst_slack -$delay_type]
+set tns     [total_negative_slack -$delay_type]
+set failing [sta::endpoint_violation_count $delay_type]
 
-set worst [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
+set worst [lindex [find_timing_paths -path_delay $delay_type -group_path_count 1] 0]
 
 set report [open $::env(REPORT) w]
 puts $report [format "%-22s %s" "design" $::env(TOP)]
 puts $report [format "%-22s %s" "netlist" $::env(NETLIST)]
-puts $report [format "%-22s %s" "corner" "slow (WC), clock period [format %.0f $period] ps"]
+puts $report [format "%-22s %s" "corner" "$corner, $check, clock period [format %.0f $period] ps"]
 puts $report [format "%-22s %d" "cells" $cells]
 puts $report [format "%-22s %.1f ps" "worst slack" $slack]
 puts $report [format "%-22s %.1f ps" "total negative slack" $tns]
@@ -50,7 +72,7 @@ proc endpoint_group { pin_name } {
   return [regsub -all {\[[0-9]+\]} $name {[*]}]
 }
 
-set path_ends [find_timing_paths -path_delay max -group_path_count $endpoint_limit \
+set path_ends [find_timing_paths -path_delay $delay_type -group_path_count $endpoint_limit \
                  -endpoint_path_count 1 -unique_paths_to_endpoint]
 set groups [dict create]
 foreach path_end $path_ends {
@@ -98,7 +120,7 @@ close $report
 # -----------------------------------------------------------------------------
 # Paths
 # -----------------------------------------------------------------------------
-report_checks -path_delay max -digits 1 >> $::env(REPORT)
+report_checks -path_delay $delay_type -digits 1 >> $::env(REPORT)
 foreach row [lrange $rows 1 [expr {$group_limit - 1}]] {
-  report_checks -path_delay max -digits 1 -to [lindex $row 5] >> $::env(REPORT)
+  report_checks -path_delay $delay_type -digits 1 -to [lindex $row 5] >> $::env(REPORT)
 }

@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/mk_ingest.v

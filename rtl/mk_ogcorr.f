@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/mk_ogcorr.v

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/mk_pbank_div.v
+rtl/mk_pbank.v

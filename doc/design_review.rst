@@ -10,7 +10,7 @@ part in it and who saw only the requirements and the plan. Each finding below
 is a concrete failing case worked through the plan. The plan was corrected
 before the specification was written, and every finding names the test or run
 that covers it. A later reading of the corrected plan added findings R13 to
-R17. Findings whose test does not pass yet, or whose part is not built, are
+R17. Findings whose test does not pass yet, or whose run was not made, are
 also listed in Merak-TIADC Known Issues (``doc/known_issues.rst``).
 
 2. Findings
@@ -46,7 +46,10 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - Rollback carries an epoch that cancels stale write-backs, new reads
        wait one loop depth, and a pending commit is ordered after the
        rollback.
-     - Not built yet (watchdog). Rule in the Estimator specification.
+     - ``guard_rollback`` (rollback with updates in flight, state equal to
+       the last good bank), ``mk_nlms`` unit test ``rollback``, ``make
+       formal`` (mk_nlms: no write-back with a stale epoch, mk_pbank:
+       commit ordered after the rollback)
    * - R3
      - After reset or a model change the outlier gate and watchdog locked the
        estimator out, because the start-up residual exceeds thresholds tuned
@@ -55,7 +58,9 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - Acquisition state with an absolute ceiling only and the watchdog
        disarmed. The last-good copy carries its model and a model change
        invalidates it.
-     - Not built yet (outlier gate, watchdog). Rule in the specification.
+     - ``guard_startup`` (start-up and a timing to bandwidth model change
+       with the target 3 guard settings), ``mk_nlms`` unit test
+       ``outlier``
    * - R4
      - Invalid blocks and pre-reset register contents fed the stage windows
        and the estimator.
@@ -101,24 +106,25 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - Carry-save trees per pipeline stage, precomputed ``hinv*phi^l`` and
        an aGSI correction that reuses Pass 1 values. Stage budget 16 clocks,
        total 107.
-     - ``target4_latency`` (passes). ``make synth-stage`` on the full stage
-       misses 1875 ps (known issue), and the reduced stage meets it.
+     - ``target4_latency``. ``make synth-stage`` on the full stage meets
+       1875 ps at the slow corner (+59.4 ps) with lane copies of the tag
+       selects and hierarchy kept at lane, slot and aGSI boundaries.
    * - R10
      - The guard gated updates on the out-of-band monitor, which reads about
        -29 dBFS at start-up from uncorrected offsets alone.
      - medium
      - The out-of-band monitor flags, counts and interrupts but never gates
        updates.
-     - Not built yet (monitor). Rule in the specification.
+     - ``guard_oob_startup`` (start-up flagged out of band and still
+       converging), ``target3_robustness``
    * - R11
      - The cell estimate was several times too low, and one full stage needs
        more memory to lay out than the machine has.
      - high
      - The stage is parameterized in lanes and taps, and the layout flow runs
        a reduced configuration of the same RTL.
-     - ``make synth-stage`` (2.7 million cells, mapped module by module) and
-       the synthesis step of ``make pnr`` on the reduced configuration. The
-       layout was not run (known issue).
+     - ``make synth-stage`` (1,990,358 cells at full size). The layout of
+       ``make pnr`` was not run (known issue).
    * - R12
      - Offset and gain as ``(y - alpha)*g`` is three operations in series
        against a two-clock budget.
@@ -150,8 +156,10 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - high
      - Each bank keeps the raw snapshot taken before mean removal, for
        readback and for rollback.
-     - Raw snapshot readback in the ``mk_pbank`` unit test. Rollback not
-       built yet.
+     - ``guard_rollback_trim`` (3% common gain and 0.02-sample common delay
+       trim errors, every parameter back within 1e-3 of its converged
+       value), raw snapshot readback and rollback loads in the ``mk_pbank``
+       unit test
    * - R16
      - After convergence a real parameter step made every sample an outlier,
        and the outlier mean never rose again, so calibration stopped for
@@ -160,7 +168,9 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - Return to acquisition after ``REJECT_RESTART`` consecutive residual
        rejections on one sub-ADC, not counting over-range or invalid-block
        rejections.
-     - Not built yet (outlier gate). Rule in the specification.
+     - ``guard_reacquire`` (valid gap, then every offset steps by 5e-3, and
+       the estimator re-acquires without software), ``mk_nlms`` unit test
+       ``outlier``
    * - R17
      - Lowering Msigma could place the next instant before the change block,
        and the plan's tables disagreed on whether the sequence restarts.

@@ -6,10 +6,13 @@
 
 The first draw takes --count lines. Every later draw needs --add N and only
 appends rows. Lines come from shuf with a random source built from the seed,
-half from control logic and half from the datapath.
+half from control logic and half from the datapath. --files limits a draw to
+the files of one unit, and --reanchor only moves each row to the line where
+its old text stands after an edit.
 """
 
 import argparse
+import difflib
 import hashlib
 import random
 import re
@@ -387,16 +390,61 @@ def shuffle_pick(keys, count, source, work):
     return result.stdout.split()
 
 
+def mapped_line(root, row):
+    """Line of a row in the working tree, followed through the change since HEAD."""
+    result = subprocess.run(["git", "-C", str(root), "show", f"HEAD:{row['file']}"],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        return None
+    before = result.stdout.splitlines()
+    after = (root / row["file"]).read_text().splitlines()
+    number = int(row["line"])
+    matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+    for tag, low, high, new_low, _ in matcher.get_opcodes():
+        if tag == "equal" and low < number <= high:
+            return number - low + new_low
+    return None
+
+
+def reanchor(root, table):
+    """Move each row's line number to where its old text now stands."""
+    rows = read_table(table)
+    for row in rows:
+        lines = (root / row["file"]).read_text().splitlines()
+        places = [number for number, line in enumerate(lines, 1) if code_of(line).strip() == row["old"]]
+        if not places:
+            print(f"{row['id']}: {row['file']}:{row['line']} line gone")
+            continue
+        followed = mapped_line(root, row)
+        if followed in places:
+            found = followed
+        else:
+            found = min(places, key=lambda number: abs(number - int(row["line"])))
+            if len(places) > 1:
+                print(f"{row['id']}: text stands {len(places)} times, nearest kept")
+        if str(found) != row["line"]:
+            print(f"{row['id']}: line {row['line']} -> {found}")
+            row["line"] = str(found)
+    write_table(table, rows)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30, help="rows of the first draw")
     parser.add_argument("--add", type=int, default=0, help="rows to append to an existing table")
     parser.add_argument("--seed", default="merak-tiadc-mutants", help="seed of the random source")
     parser.add_argument("--root", default=str(ROOT), help="tree to draw from")
+    parser.add_argument("--files", default="mk_*.v",
+                        help="glob of rtl/ files to draw from, for the share of one unit")
+    parser.add_argument("--reanchor", action="store_true",
+                        help="only move rows to where their old text now stands")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
     table = root / "dv/mutants/mutants.tsv"
+    if args.reanchor:
+        return reanchor(root, table)
     work = root / "build/mutants/draw"
     work.mkdir(parents=True, exist_ok=True)
     operators = read_operators(root / "dv/mutants/operators.txt")
@@ -408,7 +456,7 @@ def main():
     # Candidates not drawn before
     taken = {(row["file"], row["line"]) for row in rows}
     pool = {"control": {}, "datapath": {}}
-    for path in sorted((root / "rtl").glob("mk_*.v")):
+    for path in sorted((root / "rtl").glob(args.files)):
         relative = str(path.relative_to(root))
         for number, kind, text, mutable in candidates(path, operators):
             if (relative, str(number)) not in taken:

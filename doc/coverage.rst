@@ -78,12 +78,11 @@ not matter because the table is not counted.
 3. Results
 ==========
 
-The figures below were measured on seed 1 with ``scripts/coverage.py
---jobs 1``, the script of ``make coverage``, over 16 unit runs and 19
-top-level tests. Every test passed except ``target3_robustness``, a known
-failure, whose run is merged like every other. The whole run took 19 minutes
-with one build at a time. The top-level build took 9 minutes of it and the
-unit build of ``mk_gsi_stage`` 4 minutes.
+The figures below were measured on seed 1 by ``make coverage`` from the runs
+of ``make test`` on a fresh clone, over 20 unit runs and 47 top-level tests.
+The 13 known failures of ``dv/known_failures.txt`` are merged like every
+other run. ``mk_ram_1r1w.v`` and ``mk_top.v`` hold no procedural block and
+give no point.
 
 .. list-table:: Line and branch coverage per file
    :header-rows: 1
@@ -93,10 +92,10 @@ unit build of ``mk_gsi_stage`` 4 minutes.
      - Line coverage
      - Branches hit
      - Branch coverage
-     - Excluded
+     - Excluded points
    * - ``mk_axis_out.v``
-     - 11/12
-     - 91.7%
+     - 11/11
+     - 100.0%
      - 20/20
      - 100.0%
      - 0
@@ -107,9 +106,9 @@ unit build of ``mk_gsi_stage`` 4 minutes.
      - 100.0%
      - 6
    * - ``mk_calsched.v``
-     - 10/11
-     - 90.9%
-     - 56/56
+     - 8/8
+     - 100.0%
+     - 58/58
      - 100.0%
      - 2
    * - ``mk_cos_lookup.v``
@@ -119,17 +118,17 @@ unit build of ``mk_gsi_stage`` 4 minutes.
      - 100.0%
      - 0
    * - ``mk_farrow_est.v``
-     - 41/41
+     - 43/43
      - 100.0%
-     - 30/30
-     - 100.0%
+     - 33/34
+     - 97.1%
      - 0
    * - ``mk_gsi_agsi.v``
      - 13/13
      - 100.0%
      - 6/6
      - 100.0%
-     - 20
+     - 28
    * - ``mk_gsi_csa.v``
      - 1/1
      - 100.0%
@@ -143,15 +142,15 @@ unit build of ``mk_gsi_stage`` 4 minutes.
      - 100.0%
      - 4
    * - ``mk_gsi_pass2.v``
-     - 3/3
+     - 5/5
      - 100.0%
-     - 2/2
+     - 10/10
      - 100.0%
      - 0
    * - ``mk_gsi_stage.v``
-     - 18/18
+     - 17/17
      - 100.0%
-     - 34/34
+     - 26/26
      - 100.0%
      - 4
    * - ``mk_gsi_tap_sum.v``
@@ -159,12 +158,30 @@ unit build of ``mk_gsi_stage`` 4 minutes.
      - 100.0%
      - 6/6
      - 100.0%
-     - 39
+     - 51
    * - ``mk_guard.v``
-     - 8/8
+     - 9/9
      - 100.0%
-     - 8/8
+     - 10/10
      - 100.0%
+     - 0
+   * - ``mk_guard_oob.v``
+     - 16/16
+     - 100.0%
+     - 10/10
+     - 100.0%
+     - 3
+   * - ``mk_guard_resid.v``
+     - 20/20
+     - 100.0%
+     - 15/16
+     - 93.8%
+     - 0
+   * - ``mk_guard_wdog.v``
+     - 17/17
+     - 100.0%
+     - 29/30
+     - 96.7%
      - 0
    * - ``mk_ingest.v``
      - 12/12
@@ -173,9 +190,9 @@ unit build of ``mk_gsi_stage`` 4 minutes.
      - 100.0%
      - 0
    * - ``mk_nlms.v``
-     - 35/35
+     - 40/40
      - 100.0%
-     - 34/34
+     - 36/36
      - 100.0%
      - 0
    * - ``mk_nlms_loop.v``
@@ -199,17 +216,11 @@ unit build of ``mk_gsi_stage`` 4 minutes.
    * - ``mk_pbank.v``
      - 38/38
      - 100.0%
-     - 54/54
+     - 60/60
      - 100.0%
      - 0
    * - ``mk_pbank_div.v``
      - 5/5
-     - 100.0%
-     - 4/4
-     - 100.0%
-     - 0
-   * - ``mk_ram_1r1w.v``
-     - 2/2
      - 100.0%
      - 4/4
      - 100.0%
@@ -221,23 +232,31 @@ unit build of ``mk_gsi_stage`` 4 minutes.
      - 100.0%
      - 2
    * - ``mk_regs.v``
-     - 70/70
+     - 74/74
      - 100.0%
      - 78/78
      - 100.0%
      - 0
    * - Total
-     - 348/350
-     - 99.4%
-     - 383/383
+     - 410/410
      - 100.0%
-     - 85
+     - 448/451
+     - 99.3%
+     - 108
 
-Two points were never hit. The branch of ``mk_axis_out.v`` in which the
-offered beat is accepted while the second register is held and a FIFO read
-returns (lines 121 to 123) is reachable and needs a test. The saturation of
-the distance counter of ``mk_calsched.v`` (lines 235 and 236) has not been
-shown to be unreachable, so it stays counted as missed.
+Three branch points were never hit, and each is reachable. The saturation
+of the consecutive-outlier count of ``mk_guard_resid.v`` (line 181) needs
+255 outliers in a row on one sub-ADC, the saturation of the step backoff of
+``mk_guard_wdog.v`` (line 135) needs seven divergences without a clean
+window, and the saturated response word of ``mk_farrow_est.v`` (line 199)
+needs a subfilter response beyond the 22-bit range, which the committed
+tables do not give. No test drives them.
+
+The branch of ``mk_axis_out.v`` for a FIFO read landing while the second
+register is held, and the clamp of the ``mk_calsched.v`` distance counter,
+were never hit in earlier runs. The proof invariants ``h_flight_room`` and
+``h_since_bound`` of ``make formal`` show both unreachable, and both were
+removed from the RTL.
 
 4. Cover Points
 ===============
@@ -264,14 +283,14 @@ was also hit with iteration count 7, which acts as 6.
      - Count
      - Hit by
    * - three reserved lanes in one block
-     - 24530
-     - 19 tests
+     - 38443
+     - 47 tests
    * - reserved lane 15 and a reserved lane in the next block
-     - 12446
-     - 19 tests
+     - 26265
+     - 47 tests
    * - Msigma change from M, block residue r
-     - 215
-     - 84 settings, 6 tests
+     - 287
+     - 24 tests
    * - overflow, FIFO full with no acceptance
      - 3
      - ``backpressure``
@@ -282,11 +301,11 @@ was also hit with iteration count 7, which acts as 6.
      - 1
      - ``backpressure``
    * - beat accepted at the fixed latency
-     - 86297
-     - 19 tests
+     - 227906
+     - 47 tests
    * - reset with beats held
-     - 34
-     - ``reset_traffic``, ``target2_convergence``
+     - 94
+     - 22 tests
    * - reset with an APB transfer started
      - 1
      - ``reset_traffic``
@@ -303,11 +322,50 @@ was also hit with iteration count 7, which acts as 6.
      - 1
      - ``ovr_reserved``
    * - reserved sample in an invalid block
-     - 139
-     - ``backpressure``, ``valid_gap``
+     - 179
+     - ``backpressure``, ``guard_reacquire``, ``valid_gap``
    * - iterations i, form f, model m
-     - 94242
-     - all 28 settings, 19 tests
+     - 245267
+     - 47 tests
+   * - guard event reject on a beat
+     - 1253
+     - ``guard_drift``, ``guard_reacquire``, ``ovr_reserved``, ``sign_check``, ``target3_robustness``
+   * - guard event out of band on a beat
+     - 1107
+     - ``guard_oob_startup``, ``target3_robustness``
+   * - guard event rollback on a beat
+     - 54
+     - ``guard_divergence``, ``guard_rollback``, ``guard_rollback_trim``
+   * - guard event acquisition on a beat
+     - 193756
+     - 47 tests
+   * - guard acquisition exit after reset
+     - 1
+     - ``guard_startup``
+   * - guard acquisition entry on a model change
+     - 1
+     - ``guard_startup``
+   * - guard acquisition restart on consecutive outliers
+     - 1
+     - ``guard_reacquire``
+   * - guard out-of-band flag at start-up
+     - 1
+     - ``guard_oob_startup``
+   * - guard rollback with updates in flight
+     - 1
+     - ``guard_rollback``
+   * - guard rollback with a common trim error
+     - 1
+     - ``guard_rollback_trim``
+   * - guard step backoff after a divergence
+     - 2
+     - ``guard_divergence``, ``guard_rollback``
+   * - guard step backoff recovered
+     - 1
+     - ``guard_divergence``
+   * - guard clean windows under drift
+     - 1
+     - ``guard_drift``
 
 5. Exclusions
 =============

@@ -562,6 +562,31 @@ under the name ``cfg_<field>`` (for example ``cfg_mu`` is
      - out
      - 1 each
      - ``STATUS`` bits 2 and 3
+   * - ``bank_active``, ``bank_a_alpha`` .. ``bank_b_phi``
+     - in
+     - 1, 16x24 each
+     - raw snapshots of the active bank for the watchdog copies
+   * - ``gd_rollback``, ``gd_rollback_alpha``, ``gd_rollback_beta``,
+       ``gd_rollback_phi``
+     - out
+     - 1, 16x24 each
+     - rollback load of the last good copy, to mk_pbank
+   * - ``gd_oob``
+     - out
+     - 1
+     - out-of-band flag, joined to the tag after mk_bweq
+   * - ``inc_acquire``
+     - out
+     - 1
+     - acquisition entry, ``IRQ_STATUS`` bit 7
+   * - ``guard_last_good``, ``gd_mu_shift``
+     - out
+     - 1, 3
+     - ``STATUS`` bit 6 and bits 9 to 7
+   * - ``guard_residual``, ``guard_floor``, ``guard_oob_power``
+     - out
+     - 24, 24, 32
+     - ``RESIDUAL``, ``RESIDUAL_FLOOR`` and ``OOB_POWER``
 
 .. list-table:: mk_pbank boundary
    :header-rows: 1
@@ -590,10 +615,15 @@ under the name ``cfg_<field>`` (for example ``cfg_mu`` is
      - in
      - 16x24 each
      - live estimator state
+   * - ``gd_rollback``, ``gd_rollback_alpha``, ``gd_rollback_beta``,
+       ``gd_rollback_phi``
+     - in
+     - 1, 16x24 each
+     - rollback load from mk_guard, sent on the load path
    * - ``est_load*``
      - out
      - see above
-     - manual load
+     - manual and rollback load
    * - ``bank_active``, ``bank_model``
      - out
      - 1, 1

@@ -131,8 +131,8 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - medium
      - ``x = y*g + o`` with the offset and the rounding constant merged into
        the partial products.
-     - Not run yet. ``make synth`` of the whole design was not run (known
-       issue).
+     - ``make synth-unit UNIT=mk_ogcorr`` (step of ``make synth``): +333.8 ps
+       at the slow corner, 29,157 cells
    * - R13
      - Subtracting the mean beta at commit leaves a gain mismatch, because
        gain is multiplicative. Even sub-ADCs at beta 0.10 and odd ones at 0

@@ -1085,21 +1085,24 @@ results are listed below. A negative slack is a timing failure.
      - Worst slack
      - Worst path
    * - mk_guard
-     - 1,025
-     - +748.1 ps
-     - ``cfg_guard_ctrl[0]`` to ``reject_line_reg[0]``
+     - 64,237
+     - +102.6 ps
+     - ``cfg_outlier_mult[2]`` to ``u_resid.thr_reg[27]``
    * - mk_farrow_est
      - 123,955
      - +2.5 ps
      - ``run_d_reg`` to ``pass_sin_reg[40]``
    * - mk_nlms
-     - 228,809
-     - -682.5 ps
-     - ``fe_slot_u[119]`` to ``g_slot[1].u_norm.a1_1_reg[41]``
+     - 231,303
+     - -229.4 ps
+     - ``fe_slot_u[207]`` to ``g_slot[2].u_norm.a1_1_reg[41]``
 
-The mk_guard row was measured before the residual test, acquisition,
-watchdog and out-of-band monitor were added (``mk_guard_resid``,
-``mk_guard_wdog``, ``mk_guard_oob``), and it has not been run again since.
+The mk_guard row comes from ``make synth-unit UNIT=mk_guard`` with the
+residual test, acquisition, watchdog and out-of-band monitor
+(``mk_guard_resid``, ``mk_guard_wdog``, ``mk_guard_oob``), with the 10 %
+input budget of ``syn/constraint.sdc`` on ``nl_test_lane`` and
+``nl_test_error``, which leave mk_nlms registers. It also meets hold at the
+fast (BC) corner.
 In mk_farrow_est the products ``G_l*ac`` and ``G_l*as`` are split at bit 11
 of ``ac`` and ``as`` into two products of at most 22 x 12 bits, which are
 added in the rounding of ``u_l``, and no endpoint fails. Its worst path runs
@@ -1107,10 +1110,12 @@ from the pass control through the operand select of the shared multipliers of
 slot 0. The netlist also meets hold at the fast (BC) corner, with a worst
 slack of +36.7 ps.
 
-mk_nlms misses the 1875 ps clock. Its row was measured with an input delay of
-30 % of the period on ``fe_slot_u``. The worst register-to-register path of
-mk_nlms, from ``g_slot[1].u_norm.b2_1_reg[4]`` to
-``g_slot[1].u_norm.slope_2_reg[23]``, has a slack of -240.6 ps. A variant of
+mk_nlms misses the 1875 ps clock. Its row comes from
+``make synth-unit UNIT=mk_nlms`` with the guard hooks and the 10 % input
+budget on ``fe_slot_u``, a register output of mk_farrow_est. 461 endpoints
+fail, all in the first products of the normalization, and hold is met at the
+fast corner (+36.7 ps). An earlier run with 30 % on ``fe_slot_u`` gave
+-682.5 ps, of which -240.6 ps register to register. A variant of
 mk_nlms_norm that summed the three products of ``P'`` and of ``dP'`` with the
 rounding constant in one adder tree in ``T0+5`` was synthesized by the
 commands above with the SDC of 10 % on ``fe_slot_u`` (229,252 cells). It

@@ -417,11 +417,11 @@ synthesis steps from the flow logs.
      - 0 min 23 s, 0.2 GB
      - 18:05
    * - ``mk_regs``
-     - 28,069
-     - -65.7 ps (1 failing)
-     - +49.8 ps
-     - 10 min 13 s, 0.2 GB
-     - 17:10
+     - 28,042
+     - +126.5 ps
+     - +52.8 ps
+     - 16 min 15 s, 0.3 GB
+     - 18:46
    * - ``mk_pbank``
      - 67,416
      - +58.5 ps
@@ -435,11 +435,11 @@ synthesis steps from the flow logs.
      - 18 min 36 s, 0.6 GB
      - 17:23
    * - ``mk_nlms``
-     - 229,252
-     - -548.8 ps (897 failing)
+     - 231,303
+     - -229.4 ps (461 failing)
      - +36.7 ps
-     - 52 min 40 s, 0.9 GB
-     - 17:23
+     - 40 min 44 s, 0.9 GB
+     - 18:46
    * - ``mk_guard``
      - 64,237
      - +102.6 ps
@@ -463,13 +463,15 @@ synthesis steps from the flow logs.
 The notes below go with the table.
 
 * ``mk_nlms`` misses 1875 ps at the slow corner. The worst paths run from
-  ``fe_slot_u`` (a register output, 10 % budget) into the normalization
-  multiplies of ``u_norm`` and from ``refresh_phi_reg`` into ``phi2_reg``.
-  Its sources changed after the run, so the figure is that of the sources
-  taken at 17:23.
-* ``mk_regs`` fails at one endpoint, the path from ``s_apb_paddr`` through
-  the address decode to ``s_apb_pslverr``, which is combinational and gets
-  the 30 % input and 30 % output delays of the SDC.
+  ``fe_slot_u`` (a register output, 10 % budget) into the first products of
+  the normalization in ``u_norm``. An earlier run on a rebalanced
+  normalization, which was not kept, reached -548.8 ps at 897 endpoints.
+* ``mk_regs`` failed by 65.7 ps at one endpoint, the path from
+  ``s_apb_paddr`` through the address decode to ``s_apb_pslverr``, which was
+  combinational and got the 30 % input and 30 % output delays of the SDC.
+  ``s_apb_pslverr`` now leaves a register loaded from the setup-phase
+  decode, and the row gives the run on that RTL. Its worst path is now
+  ``s_apb_paddr`` to ``s_apb_prdata``.
 * ``mk_calsched`` has 1.4 ps of hold slack at the write address of a
   register-file macro, whose Liberty view asks for 50 ps of hold on every
   input. The layout flow must repair hold at that pin.

@@ -125,6 +125,23 @@ per run.
      - 4
      - pass
      - ``formal``
+   * - No write-back carries a load epoch older than the last load, an
+       outlier never writes, and the tested slots are exactly the started
+       and uncancelled ones (``p_epoch_current``, ``p_outlier_no_write``,
+       ``p_test_model``)
+     - mk_nlms
+     - prove
+     - 4
+     - pass
+     - ``formal``
+   * - A rollback load starts no commit in its cycle and drives the load
+       path, and it requests the commit that follows it
+       (``p_rollback_first``, ``p_request_sources``)
+     - mk_pbank
+     - prove
+     - 3
+     - pass
+     - ``formal``
    * - Neither bank is written while it is active or within 128 clocks of the
        flip that retired it (``p_hold_a``, ``p_hold_b``)
      - mk_pbank

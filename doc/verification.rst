@@ -290,6 +290,45 @@ checks. Each is also compared with the bit-accurate model.
      - every combination of parameter control, model, form and iteration
        count under traffic
      - target 4: ``LATENCY`` and every beat at 107 clocks
+   * - ``guard_startup``
+     - recommended guard settings from reset, then a timing to bandwidth
+       model change
+     - acquisition entered and left, no rollback, live state converged after
+       each start
+   * - ``guard_oob_startup``
+     - large offsets alternating at 0.875 pi from reset
+     - out-of-band flag at start-up, convergence, flag cleared afterwards
+   * - ``guard_rollback``
+     - forced divergence at Msigma 7 with updates in flight
+     - live state equal to the last good bank after the rollback, step
+       backoff 1
+   * - ``guard_rollback_trim``
+     - calibration path with 3% more gain and 0.02 samples more delay than
+       the trims, then a rollback
+     - every parameter within 1e-3 of its converged value after the
+       rollback
+   * - ``guard_divergence``
+     - ``MU`` above the NLMS limit, restored after the rollback
+     - one rollback, backoff raised and recovered, converged at the end
+   * - ``guard_drift``
+     - slow drift of alpha with the recommended guard settings
+     - no rollback, no return to acquisition, tracking error
+   * - ``guard_reacquire``
+     - block valid low for 40 clocks, then every offset steps by 5e-3
+     - restart of acquisition without software, convergence
+   * - ``est_lms``, ``est_lms_mu05``
+     - LMS at ``MU`` 0.2 and 0.5, Msigma 7, four plant seeds of the target 2
+       plant
+     - target 2 figure after 20,000 sample periods
+   * - ``est_lms_switch``
+     - NLMS to sample 10,000, then LMS from a block boundary
+     - target 2 figure, no busy skips
+   * - ``est_m<M>_<model>``, ``est_m<M>_<model>_low``,
+       ``est_m<M>_<model>_high``
+     - Msigma 9, 11 and 63, timing and bandwidth model, at the testbench's
+       reference frequency for the Msigma and at two frequencies off the
+       2^20 grid, four plant seeds each
+     - target 2 figure after 20,000 sample periods
 
 The output FIFO reference takes a block's beat into the FIFO at the end of
 cycle ``t + 106`` and offers it from cycle ``t + 107``. This is the reading
@@ -376,6 +415,16 @@ below.
      - ``target2_convergence``
    * - R9, latency budget
      - ``target4_latency``
+   * - R2, rollback overwritten by updates in flight
+     - ``guard_rollback``
+   * - R3, guard locking the estimator out
+     - ``guard_startup``
+   * - R10, out-of-band monitor gating updates
+     - ``guard_oob_startup``, ``target3_robustness``
+   * - R15, rollback of mean-removed parameters
+     - ``guard_rollback_trim``
+   * - R16, outlier gate locking out calibration
+     - ``guard_reacquire``
 
 4. Cover Points
 ===============
@@ -450,10 +499,11 @@ not reached.
 5. Results
 ==========
 
-The results below come from one ``make test`` run on seed 1 on a fresh clone,
-with ``check.py`` comparing every top-level run with the bit-accurate model.
-Every test passed except ``target3_robustness``, which is a listed known
-failure. The table gives the figures that the tests measure.
+The results below come from ``make test`` on seed 1, with ``check.py``
+comparing every top-level run with the bit-accurate model. Every top-level
+run, the failing ones included, matched the model exactly. The failing runs
+are the known failures of ``dv/known_failures.txt``. The table gives the
+figures that the tests measure.
 
 .. list-table:: Measured results (make test, seed 1)
    :header-rows: 1
@@ -470,15 +520,41 @@ failure. The table gives the figures that the tests measure.
        phi 2.5e-8
      - 1e-6
    * - ``target3_robustness``
-     - largest parameter move 0.30, reject flag clear on spoiled blocks, SNDR
-       13.8 dB (fails, outlier gate and watchdog not built)
-     - 1e-3, every event flagged
+     - largest move of any of the 48 parameters at any update 2.65e-4; 90 of
+       90 replaced samples rejected; 17 over-range rejections and clipped
+       flags in each burst; 305 of 305 tone beats flagged out of band;
+       SNDR outside the events 59.36 dB against 59.46 dB for the model
+     - 1e-3, every event flagged, 1 dB
    * - ``target4_latency``
      - 1,620 beats at 107 cycles over 112 mode settings
      - fixed, at most 120
    * - ``converge``, ``bandwidth``, ``smoke``
-     - SNDR 56.7 dB, 55.8 dB and 61.3 dB
+     - SNDR 56.7 dB, 56.2 dB and 61.3 dB
      - 50 dB
+   * - ``guard_rollback_trim``
+     - largest distance from the converged value after the rollback 1.09e-4
+     - 1e-3
+   * - ``est_lms``, ``est_lms_mu05``
+     - beta MSE 1.40e-6 at ``MU`` 0.2 (fails), 3.4e-8 at ``MU`` 0.5
+     - 1e-6
+   * - ``est_m9_timing`` and its low and high runs
+     - largest MSE 2.0e-7, 5.5e-8, 3.5e-8
+     - 1e-6
+   * - ``est_m11_timing`` and its low and high runs
+     - largest MSE 3.6e-8, 5.7e-8, 3.4e-8
+     - 1e-6
+   * - ``est_m63_timing`` and its low and high runs
+     - largest MSE 8.1e-5, 1.6e-4, 1.0e-5 (fail)
+     - 1e-6
+   * - ``est_m9_band`` and its low and high runs
+     - largest MSE 2.9e-5, 7.8e-4, 1.8e-4 (fail)
+     - 1e-6
+   * - ``est_m11_band`` and its low and high runs
+     - largest MSE 4.8e-5, 1.1e-3, 3.0e-4 (fail)
+     - 1e-6
+   * - ``est_m63_band`` and its low and high runs
+     - largest MSE 2.0e-3, 2.2e-3, 1.7e-3 (fail)
+     - 1e-6
    * - every top-level test
      - exact match of every beat, strobe, DAC word and APB response
      - exact

@@ -32,8 +32,13 @@ and the flow targets ASAP7 with the OpenROAD flow scripts.
   and calibration-DAC word with a programmable lead of 0 to 63 clocks, NCO
   reference with phase and amplitude trims.
 - NLMS or LMS estimation of offset, gain and phi for every sub-ADC, closing
-  its update loop in seven clocks, with parameter clamping and over-range
-  and invalid-block rejection.
+  its update loop in seven clocks, with subfilter responses accurate at any
+  reference frequency and parameter clamping.
+- Guard: over-range and invalid-block rejection, a residual outlier test
+  against the running mean, an acquisition state after reset and mode
+  changes, an out-of-band power monitor that flags without gating, and a
+  divergence watchdog that rolls the estimator back to the last good bank
+  and halves the step size.
 - Double-buffered parameter banks with auto, freeze, manual and off control,
   mean gain and timing removal at commit, and readback of both banks and the
   live state.
@@ -41,36 +46,38 @@ and the flow targets ASAP7 with the OpenROAD flow scripts.
   equalizer. Zero to six iterations in GSI or aGSI form, with a fixed latency
   of 107 clocks in every mode.
 - AXI4-Stream output of sixteen 16-bit samples a beat with reconstructed,
-  clipped, overflow and window-invalid flags, and a 64-beat FIFO whose
-  overflow discards the backlog, is counted and is flagged at resumption.
+  clipped, overflow, window-invalid and guard event flags, and a 64-beat
+  FIFO on register-file macros whose overflow discards the backlog, is
+  counted and is flagged at resumption.
 - APB4 register file with counters and a level interrupt, and a C register
   header in `include/mk_tiadc_regs.h`.
 
-The outlier gate, out-of-band monitor and divergence watchdog are specified
-but not built. They and every other open item are listed in
-`doc/known_issues.rst`.
+Every open item is listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-The figures below were measured this session on the committed design, each
-by the make target named beside it. Targets are the customer's requirements.
+The figures below were measured on the committed design, each by the make
+target named beside it. Targets are the customer's requirements.
 
 | Item | Requirement | Measured | Make target |
 |---|---|---|---|
 | Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | SNDR 59.36 dB against 59.54 dB, worst spur -83.6 dBFS | `make test T=top.target1_accuracy` |
 | Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` |
-| Target 3, robustness | every event flagged, no parameter moves more than 1e-3 | not met: largest move 0.30, events not flagged (outlier gate and watchdog not built) | `make test T=top.target3_robustness` |
+| Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB of target 1 | largest move 2.65e-4 over all 48 parameters at every update, 90 of 90 replaced samples rejected, both clipping bursts and every tone beat flagged, SNDR 59.36 dB against 59.46 dB | `make test T=top.target3_robustness` |
 | Target 4, latency | fixed, at most 120 cycles with six iterations | 107 cycles in all 112 mode settings tried | `make test T=top.target4_latency` |
-| Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response of the 18 passing top-level tests | `make test` |
+| Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response of every top-level test | `make test` |
 | Block-parallel form | within 1 dB of the sequential aGSI | 60.9 dB against 61.1 dB in the target 1 case, worst shortfall 0.4 dB over Msigma 7, 9, 11, 63 | `make study` |
-| Code coverage | 90% of RTL lines and branches | 99.4% of line points, 100% of branch points (Verilator places no point on continuous assignments) | `make coverage` |
-| Formal | ordering, ownership, nothing lost, progress | 4 unbounded proofs (FIFO order and stability, reserved spacing, one update in flight, bank hold-off and commit progress) | `make formal` |
-| Mutants | 30 one-line faults, survivors killed, proved equivalent or waived (at most 2) | 27 killed, 2 proved equivalent with eqy, 1 waived | `make mutants` |
-| Reduced stage (4 lanes) at 1875 ps, slow corner | no negative slack | +103.4 ps, 104,632 cells | `make pnr` (synthesis and timing step) |
-| Full stage at 1875 ps, slow corner | no negative slack | not met: -2034.5 ps, 2,674,146 cells mapped module by module, worst paths through one unbuffered tag bit | `make synth-stage` |
+| Code coverage | 90% of RTL lines and branches | 100.0% of line points, 99.3% of branch points, every test plan cover point hit | `make coverage` |
+| Formal | ordering, ownership, nothing lost, progress | 4 unbounded proofs with their cover runs (FIFO order and stability, reserved spacing, one update in flight with no stale write-back, bank hold-off, commit progress and rollback order) | `make formal` |
+| Mutants | 30 one-line faults and each unit's share, survivors killed, proved equivalent or waived (at most 2) | 33 rows: 32 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
+| Subfilter responses | bound of the Estimator specification, section 3.3 | largest error 2.7e-5 at any reference frequency | `make coeffs-check` |
+| Full stage at 1875 ps, slow corner | no negative slack | +59.4 ps, 1,990,358 cells | `make synth-stage` |
+| Other units at 1875 ps, slow and fast corners | no negative setup or hold slack | all met but `mk_nlms` (-229.4 ps), `mk_bweq` not finished (table in `doc/flow.rst`, section 6.5) | `make synth-unit UNIT=<unit>`, steps of `make synth` |
 
-The full stage and the estimator units miss 1875 ps, and the whole design has
-not been synthesized or laid out. `doc/known_issues.rst` gives the figures.
+Thirteen estimator runs at Msigma 63 or with the bandwidth model, and LMS at
+the step size of the method paper, miss the target 2 figure while matching
+the model exactly. They, the `mk_nlms` timing miss, the layout that was not
+run and every other open item are in `doc/known_issues.rst`.
 
 ## Use
 
@@ -82,9 +89,18 @@ make ci
 
 It creates a Python environment in `build/venv`, then runs lint, the
 coefficient check, the model tests, every unit testbench, the top-level tests
-with their comparison against the bit-accurate model, the elaboration checks
-and the formal proofs. `make help` lists every target, and `doc/flow.rst`
-describes them. The specification is `doc/interface.rst` (ports, registers
+with their comparison against the bit-accurate model, the elaboration checks,
+the formal proofs, the mutants and coverage. `make help` lists every target,
+and `doc/flow.rst` describes them.
+
+`make synth` is hierarchical, because six full stages do not fit a 24 GB
+machine flat. Each unit is synthesized once at full size by the stock
+OpenROAD flow for ASAP7 from `syn/config.mk` and `syn/constraint.sdc` and
+timed by OpenSTA at the slow and fast corners, with hierarchy kept inside
+the stage at one Pass 1 slot, one Pass 2 lane and the aGSI unit. The glue of
+`mk_top` is timed with a register on every unit port. Stages 2 to 6 are not
+synthesized apart from stage 1, and no path is timed through two units.
+`make pnr` (layout of a reduced stage) was not run. The specification is `doc/interface.rst` (ports, registers
 and behaviour) with `doc/datapath.rst`, `doc/estimator.rst` and
 `doc/bank.rst`.
 
@@ -95,9 +111,10 @@ and behaviour) with `doc/datapath.rst`, `doc/estimator.rst` and
 | `rtl/` | Verilog-2005 RTL, `mk_top.f` (whole design), `mk_gsi_stage.f` (one stage), generated coefficient tables |
 | `dv/tb/`, `dv/unit/` | top-level and unit testbenches |
 | `dv/sva/`, `dv/formal/` | bound assertion checkers, SymbiYosys proofs |
+| `dv/sim_models/` | simulation models of the ASAP7 register-file macros |
 | `dv/model/` | double-precision and bit-accurate NumPy models |
 | `dv/mutants/` | deliberate test bugs for mutation testing |
 | `doc/` | specification and reports (reStructuredText) |
-| `syn/` | OpenROAD flow configuration and constraints |
+| `syn/` | OpenROAD flow configuration, constraints and timing scripts |
 | `scripts/` | coefficient design, test, coverage and mutant runners |
 | `include/` | register header |

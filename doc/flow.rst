@@ -479,10 +479,10 @@ The notes below go with the table.
   ``mk_coeffs.vh``, and from the SDC of that copy, in which the stage data
   inputs still had the 30 % budget. The setup report ran 5 min 22 s at
   6.1 GB, the hold report 8 min 40 s at 6.2 GB.
-* ``mk_bweq`` was still in ABC mapping at the end of the session, on a
-  machine with a load average between 5 and 30, and has no figures. An
-  earlier ``mk_bweq`` run was stopped by the kernel for lack of memory at
-  2.8 GB, while other builds filled the machine.
+* ``mk_bweq`` has no figures. One run was stopped by the kernel for lack of
+  memory at 2.8 GB while other builds filled the machine, and two were
+  stopped while still in ABC mapping, after 26 and 52 minutes of processor
+  time.
 * The glue was timed with the ports of ``mk_bweq``, ``mk_farrow_est`` and
   ``mk_nlms`` read from their RTL by Yosys, because their netlists were not
   ready at that time. The ports are the same as those of a netlist.

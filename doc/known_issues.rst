@@ -27,8 +27,10 @@ are reported without failing it. The open items are listed in the table.
        is a schedule change of the specification.
    * - ``mk_bweq`` has no synthesis figure
      - Its first run was stopped by the kernel for lack of memory while
-       other builds filled the machine, and the second was stopped while
-       still in ABC mapping after 26 minutes.
+       other builds filled the machine, and the second and third were
+       stopped while still in ABC mapping, after 26 and 52 minutes of
+       processor time (``make synth-unit UNIT=mk_bweq``, ABC speed script
+       with the 1875 ps target).
    * - Full-size ``mk_gsi_stage`` is far above the planned cell count
      - ``make synth-stage`` gives 1,990,358 cells and meets 1875 ps at the
        slow corner (+59.4 ps, no failing endpoint). The sixteen Pass 2 lanes

@@ -100,7 +100,7 @@ ci:
 
 help:
 	@echo "targets: venv lint format test elab coeffs-check study synth-stage synth pnr"
-	@echo "         synth-unit synth-unit-sta synth-stage-hold synth-glue synth-table"
+	@echo "         synth-unit synth-unit-sta synth-stage-sta synth-stage-hold synth-glue synth-table"
 	@echo "         mutants-draw mutants coverage formal clean   (ci = lint test elab formal mutants coverage)"
 
 # -----------------------------------------------------------------------------
@@ -318,28 +318,96 @@ NETLIST=$$netlist TOP=$(2) LIB_FILES="$$libs" SDC_FILE=syn/constraint.sdc \
   mv $(3).new $(3); fi
 endef
 
+# rtl_state: commit, local changes and digest of a file list with its flow
+# inputs, rewritten only when the digest changes
+#   $(1) file list, $(2) output file, $(3) further input files, $(4) flow variables
+define rtl_state
+files=$$(sed -n 's:^\(rtl/[^ ]*\.v\)$$:\1:p' $(1)); \
+digest=$$({ cat $$files rtl/*.vh $(3); sed -n '/^set clk_period/p' syn/constraint.sdc; \
+  echo '$(4)'; } | sha1sum | cut -c1-10); \
+grep -qs "^digest   $$digest" $(2) || \
+{ echo "commit   $$(git rev-parse --short HEAD 2> /dev/null || echo none)"; \
+  echo "changed  $$(git status --porcelain -- $$files rtl/*.vh 2> /dev/null | wc -l) files"; \
+  echo "digest   $$digest"; \
+  echo "taken    $$(date -u '+%Y-%m-%d %H:%M UTC')"; } > $(2)
+endef
+
+# synth_netlist: map a file list unless the netlist of the same digest exists.
+# The digest decides, not file times, because the flow maps again after any
+# touch of a source or the SDC. When $(6) is set, a netlist that has no digest
+# stamp (a run of an older flow) is taken as found, and its state says so.
+#   $(1) flow command, $(2) file list, $(3) work folder, $(4) further input
+#   files, $(5) flow variables, $(6) take a netlist without stamp as found
+define synth_netlist
+mkdir -p $(3); \
+state=$(3)/rtl_state.txt; stamp=$(3)/netlist_digest.txt; \
+netlist=$$($(1) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v; \
+rm -f $$state.new; $(call rtl_state,$(2),$$state.new,$(4),$(5)); \
+digest=$$(sed -n 's/^digest *//p' $$state.new); \
+if [ -f $$netlist ] && [ "$$(cat $$stamp 2> /dev/null)" = "$$digest" ]; then \
+  rm $$state.new; echo "$$netlist reused, digest $$digest"; \
+elif [ -n "$(6)" ] && [ -f $$netlist ] && [ ! -f $$stamp ]; then \
+  rm $$state.new; \
+  grep -qs '^taken' $$state || \
+    { echo "digest   unknown"; echo "taken    $$(date -u -r $$netlist '+%Y-%m-%d %H:%M UTC')"; } > $$state; \
+  grep -qs '^reused' $$state || echo "reused   netlist taken as found, sources not checked" >> $$state; \
+  echo "$$netlist taken as found, sources not checked"; \
+else \
+  mv $$state.new $$state; rm -f $$stamp; \
+  $(1) clean_synth > /dev/null && $(1) $$netlist && echo $$digest > $$stamp; \
+fi
+endef
+
+# Flow settings of the runs, part of their digest
+UNIT_FLOW_VARS  := SYNTH_MEMORY_MAX_BITS=40000
+STAGE_FLOW_VARS := ABC_AREA=1
+STAGE_HOME       = $(BUILD)/syn/stage
+
+# stage_module_sta: slow-corner timing of each kept module of the stage,
+# unless the report is newer than its inputs
+define stage_module_sta
+netlist=$$($(ORFS_STAGE) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v; \
+libs=$$($(ORFS_STAGE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: *//p'); \
+report=$(BUILD)/syn/stage_modules.txt; \
+test -f $$netlist || { echo "ERROR: $$netlist is missing"; exit 1; }; \
+if [ -f $$report ] && [ -z "$$(find $$netlist syn/constraint.sdc syn/stage/module_sta.tcl syn/config.mk \
+     -newer $$report 2> /dev/null)" ]; then echo "$$report is newer than its inputs"; else \
+NETLIST=$$netlist TOP=mk_gsi_stage LIB_FILES="$$libs" SDC_FILE=syn/constraint.sdc REPORT=$$report.new \
+  $(TIME) -o $(STAGE_HOME)/modules_WC.txt.time \
+  $(STA) -no_init -no_splash -exit syn/stage/module_sta.tcl && mv $$report.new $$report; fi
+endef
+
+# -----------------------------------------------------------------------------
+# Stage and units
+# -----------------------------------------------------------------------------
 synth-stage:
-	@$(call require_tools,$(YOSYS) $(STA))
+	@$(MAKE) --no-print-directory synth-stage-netlist
+	@$(MAKE) --no-print-directory synth-stage-sta
+
+# Stage netlist alone
+synth-stage-netlist:
+	@$(call require_tools,$(YOSYS))
 	@$(call require_files,$(STAGE_LIST) $(FLOW_HOME)/Makefile)
-	@mkdir -p $(BUILD)/syn
-	$(ORFS_STAGE) synth
-	@$(call run_sta,$(ORFS_STAGE),mk_gsi_stage,$(BUILD)/syn/stage_report.txt)
-	@cat $(BUILD)/syn/stage_report.txt
-	@netlist=$$($(ORFS_STAGE) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v; \
-	libs=$$($(ORFS_STAGE) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p'); \
-	NETLIST=$$netlist TOP=mk_gsi_stage LIB_FILES="$$libs" SDC_FILE=syn/constraint.sdc \
-	  REPORT=$(BUILD)/syn/stage_modules.txt $(STA) -no_init -no_splash -exit syn/stage/module_sta.tcl
+	@$(call synth_netlist,$(ORFS_STAGE),$(STAGE_LIST),$(STAGE_HOME),syn/config.mk syn/stage/hierarchy.tcl,$(STAGE_FLOW_VARS),$(SYNTH_STAGE_REUSE))
+
+# Setup and kept modules of the stage netlist, without synthesis
+synth-stage-sta:
+	@$(call require_tools,$(STA))
+	@$(call run_sta,$(ORFS_STAGE),mk_gsi_stage,$(STAGE_HOME)/setup_WC.txt)
+	@$(call stage_module_sta)
+	@sed -n '1,/^$$/p' $(STAGE_HOME)/setup_WC.txt
 	@cat $(BUILD)/syn/stage_modules.txt
 
-# The whole design does not fit the machine flat, so make synth maps every
-# distinct unit of mk_top on its own, one at a time, with the stage through
-# synth-stage. Each netlist is timed for setup at the slow corner and for hold
-# at the fast corner. The glue of mk_top is then mapped with every unit as a
-# black box and timed against one flop per unit port bit.
-SYNTH_UNITS := mk_ingest mk_ogcorr mk_calsched mk_bweq mk_axis_out mk_regs \
-               mk_pbank mk_farrow_est mk_nlms mk_guard
-SYNTH_BOXES := $(SYNTH_UNITS) mk_gsi_stage
-SYNTH_TABLE := $(BUILD)/syn/synth_table.txt
+# Hold of the stage netlist
+synth-stage-hold:
+	@$(call require_tools,$(STA))
+	@$(call run_sta,$(ORFS_STAGE),mk_gsi_stage,$(STAGE_HOME)/hold_BC.txt,BC hold)
+	@sed -n '1,/^$$/p' $(STAGE_HOME)/hold_BC.txt
+
+# Units of mk_top, the longest runs first so that they start first
+TOP_UNITS   := mk_nlms mk_farrow_est mk_guard mk_regs mk_bweq mk_pbank mk_ogcorr \
+               mk_calsched mk_ingest mk_axis_out
+SYNTH_BOXES := $(TOP_UNITS) mk_gsi_stage
 UNIT        ?=
 TIME        := /usr/bin/time -f '%e s %M KB'
 
@@ -348,7 +416,7 @@ TIME        := /usr/bin/time -f '%e s %M KB'
 # above its size.
 ORFS_UNIT  = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(BUILD)/syn/unit/$(1)) DESIGN_NAME=$(1) \
-  SYN_FILE_LIST=rtl/$(1).f SYNTH_MEMORY_MAX_BITS=40000
+  SYN_FILE_LIST=rtl/$(1).f $(UNIT_FLOW_VARS)
 ORFS_GLUE  = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(BUILD)/syn/glue) DESIGN_NAME=mk_top \
   SYN_FILE_LIST=$(TOP_LIST) SYNTH_BLACKBOXES='$(SYNTH_BOXES)' \
@@ -356,36 +424,15 @@ ORFS_GLUE  = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
 
 # Netlists whose ports the glue takes
 unit_netlist  = $(BUILD)/syn/unit/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-STAGE_NETLIST ?= $(BUILD)/syn/stage/results/asap7/mk_gsi_stage/base/1_2_yosys.v
-
-# rtl_state: commit, local changes and source digest of a file list, kept
-# as it was while the digest is unchanged, because the flow then reuses the
-# netlist
-#   $(1) file list, $(2) output file
-define rtl_state
-files=$$(sed -n 's:^\(rtl/[^ ]*\.v\)$$:\1:p' $(1)); \
-digest=$$(cat $$files rtl/*.vh | sha1sum | cut -c1-10); \
-grep -qs "^digest   $$digest" $(2) || \
-{ echo "commit   $$(git rev-parse --short HEAD 2> /dev/null || echo none)"; \
-  echo "changed  $$(git status --porcelain -- $$files rtl/*.vh 2> /dev/null | wc -l) files"; \
-  echo "digest   $$digest"; \
-  echo "taken    $$(date -u '+%Y-%m-%d %H:%M UTC')"; } > $(2)
-endef
+STAGE_NETLIST ?= $(STAGE_HOME)/results/asap7/mk_gsi_stage/base/1_2_yosys.v
 
 # One unit: rtl/$(UNIT).f to a netlist, then both corners
 synth-unit:
 	@test -n "$(UNIT)" || { echo "ERROR: set UNIT=<module>"; exit 1; }
 	@$(call require_tools,$(YOSYS) $(STA))
 	@$(call require_files,rtl/$(UNIT).f $(FLOW_HOME)/Makefile)
-	@mkdir -p $(BUILD)/syn/unit/$(UNIT)
-	@state=$(BUILD)/syn/unit/$(UNIT)/rtl_state.txt; before=$$(cat $$state 2> /dev/null || true); \
-	$(call rtl_state,rtl/$(UNIT).f,$$state); \
-	if [ "$$before" != "$$(cat $$state)" ]; then $(call ORFS_UNIT,$(UNIT)) clean_synth > /dev/null; fi
-	$(call ORFS_UNIT,$(UNIT)) $$($(call ORFS_UNIT,$(UNIT)) print-RESULTS_DIR | \
-	  sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v
-	@$(call run_sta,$(call ORFS_UNIT,$(UNIT)),$(UNIT),$(BUILD)/syn/unit/$(UNIT)/setup_WC.txt)
-	@$(call run_sta,$(call ORFS_UNIT,$(UNIT)),$(UNIT),$(BUILD)/syn/unit/$(UNIT)/hold_BC.txt,BC hold)
-	@for report in setup_WC hold_BC; do sed -n '1,/^$$/p' $(BUILD)/syn/unit/$(UNIT)/$$report.txt; done
+	@$(call synth_netlist,$(call ORFS_UNIT,$(UNIT)),rtl/$(UNIT).f,$(BUILD)/syn/unit/$(UNIT),syn/config.mk,$(UNIT_FLOW_VARS))
+	@$(MAKE) --no-print-directory synth-unit-sta
 
 # Both corners of a unit netlist that synth-unit wrote, without synthesis.
 # The flow takes only the clock period from the SDC, so a change of the port
@@ -397,12 +444,6 @@ synth-unit-sta:
 	@$(call run_sta,$(call ORFS_UNIT,$(UNIT)),$(UNIT),$(BUILD)/syn/unit/$(UNIT)/hold_BC.txt,BC hold)
 	@for report in setup_WC hold_BC; do sed -n '1,/^$$/p' $(BUILD)/syn/unit/$(UNIT)/$$report.txt; done
 
-# Hold of the stage netlist that synth-stage wrote
-synth-stage-hold:
-	@$(call require_tools,$(STA))
-	@$(call run_sta,$(ORFS_STAGE),mk_gsi_stage,$(BUILD)/syn/stage/hold_BC.txt,BC hold)
-	@cp $(BUILD)/syn/stage_report.txt $(BUILD)/syn/stage/setup_WC.txt
-
 # mk_top.v alone with every unit as a black box. The ports of each unit come
 # from its netlist, so the glue runs after the units.
 synth-glue:
@@ -412,34 +453,100 @@ synth-glue:
 	@printf '%s\n' +incdir+rtl rtl/mk_top.v > $(BUILD)/syn/glue/mk_top_glue.f
 	@$(call rtl_state,$(BUILD)/syn/glue/mk_top_glue.f,$(BUILD)/syn/glue/rtl_state.txt)
 	$(PYTHON) syn/boundary.py $(BUILD)/syn/glue/boundary.v \
-	  $(foreach unit,$(SYNTH_UNITS),$(unit)=$(call unit_netlist,$(unit))) \
+	  $(foreach unit,$(TOP_UNITS),$(unit)=$(call unit_netlist,$(unit))) \
 	  mk_gsi_stage=$(STAGE_NETLIST)
 	$(ORFS_GLUE) $$($(ORFS_GLUE) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v
 	@$(call run_sta,$(ORFS_GLUE),mk_top,$(BUILD)/syn/glue/setup_WC.txt,,$(BUILD)/syn/glue/boundary.v)
 	@$(call run_sta,$(ORFS_GLUE),mk_top,$(BUILD)/syn/glue/hold_BC.txt,BC hold,$(BUILD)/syn/glue/boundary.v)
 	@for report in setup_WC hold_BC; do sed -n '1,/^$$/p' $(BUILD)/syn/glue/$$report.txt; done
 
-synth-table:
-	$(PYTHON) syn/synth_table.py --out $(SYNTH_TABLE) \
-	  $(foreach unit,$(SYNTH_UNITS),$(unit)=$(BUILD)/syn/unit/$(unit)) \
-	  mk_gsi_stage=$(BUILD)/syn/stage glue=$(BUILD)/syn/glue
-	@cat $(SYNTH_TABLE)
+# -----------------------------------------------------------------------------
+# make synth
+# -----------------------------------------------------------------------------
+# The whole design does not fit the machine flat, so make synth maps every
+# distinct unit of mk_top on its own and the stage through synth-stage, each
+# timed for setup at the slow corner and for hold at the fast corner. The glue
+# of mk_top is then mapped with every unit as a black box and timed against
+# one flop per unit port bit, and the table comes last.
+#
+# Steps run side by side, SYNTH_JOBS at a time. The stage chain takes one job
+# (mapping at about 2.4 GB, then its timing runs one after the other at about
+# 6.2 GB each), and the units share the others. With four jobs the peaks add
+# up to about 8 GB, the stage and the three largest units. Every step writes
+# its output to $(BUILD)/syn/log/<step>.log.
+#
+# SYNTH_STAGE_REUSE=1 takes a stage netlist of an older flow, which has no
+# digest stamp, as found instead of mapping it again, and the table marks it.
+#
+# For a test of the flow on small units only, SYNTH_UNITS can list a few
+# units, and SYNTH_STAGE= and SYNTH_GLUE= leave out the stage and the glue.
+# Such a run gives no figure of the design.
+SYNTH_UNITS := $(TOP_UNITS)
+SYNTH_STAGE := mk_gsi_stage
+SYNTH_GLUE  := glue
+SYNTH_JOBS  := 4
+SYNTH_STEP_LIMIT := 4h
+SYNTH_STAGE_REUSE ?=
+SYNTH_STEP_TIMES ?=
+SYNTH_LOG    = $(BUILD)/syn/log
+SYNTH_TABLE  = $(BUILD)/syn/synth_table
 
-# Units run one after the other to bound the memory.
+SYNTH_UNIT_STEPS  := $(addprefix synth-step-,$(SYNTH_UNITS))
+SYNTH_STAGE_STEPS := $(if $(SYNTH_STAGE),synth-step-stage synth-step-stage-sta synth-step-stage-hold)
+
+.PHONY: synth-stage-netlist synth-stage-sta synth-steps synth-step-glue $(SYNTH_UNIT_STEPS) \
+        $(SYNTH_STAGE_STEPS)
+
+# run_step: one step of make synth, with its output in a log, its time and
+# peak memory from /usr/bin/time, and the tail of the log on failure. A step
+# that runs past SYNTH_STEP_LIMIT is stopped with everything it started, so
+# that a hung mapping fails the run instead of holding it.
+#   $(1) step name, $(2) command
+define run_step
+mkdir -p $(SYNTH_LOG); \
+echo "synth: $(1) started at $$(date -u '+%H:%M:%S')"; \
+if $(TIME) -o $(SYNTH_LOG)/$(1).time timeout -k 60 $(SYNTH_STEP_LIMIT) $(2) \
+     > $(SYNTH_LOG)/$(1).log 2>&1; then \
+  echo "synth: $(1) passed, $$(cat $(SYNTH_LOG)/$(1).time)"; \
+else \
+  tail -n 20 $(SYNTH_LOG)/$(1).log; \
+  echo "ERROR: synth step $(1) failed, see $(SYNTH_LOG)/$(1).log"; exit 1; \
+fi
+endef
+
+synth-steps: $(SYNTH_STAGE_STEPS) $(SYNTH_UNIT_STEPS) $(if $(SYNTH_GLUE),synth-step-glue)
+
+synth-step-stage:
+	@$(call run_step,stage,$(MAKE) --no-print-directory synth-stage-netlist)
+
+synth-step-stage-sta: synth-step-stage
+	@$(call run_step,stage-sta,$(MAKE) --no-print-directory synth-stage-sta)
+
+synth-step-stage-hold: synth-step-stage-sta
+	@$(call run_step,stage-hold,$(MAKE) --no-print-directory synth-stage-hold)
+
+$(SYNTH_UNIT_STEPS): synth-step-%:
+	@$(call run_step,$*,$(MAKE) --no-print-directory synth-unit UNIT=$*)
+
+synth-step-glue: $(SYNTH_UNIT_STEPS) $(if $(SYNTH_STAGE),synth-step-stage)
+	@$(call run_step,glue,$(MAKE) --no-print-directory synth-glue)
+
+synth-table:
+	@status=0; \
+	$(PYTHON) syn/synth_table.py --out $(SYNTH_TABLE) $(if $(SYNTH_STEP_TIMES),--steps $(SYNTH_STEP_TIMES)) \
+	  $(foreach unit,$(SYNTH_UNITS),$(unit)=$(BUILD)/syn/unit/$(unit)) \
+	  $(if $(SYNTH_STAGE),mk_gsi_stage=$(STAGE_HOME)) $(if $(SYNTH_GLUE),glue=$(BUILD)/syn/glue) || status=1; \
+	cat $(SYNTH_TABLE).txt; \
+	exit $$status
+
+# A failed step leaves the others running, and the table is written in any
+# case, so that it shows every missing figure.
 synth:
 	@$(call require_tools,$(YOSYS) $(STA))
+	@rm -rf $(SYNTH_LOG)
 	@status=0; \
-	for unit in $(SYNTH_UNITS); do \
-	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit || status=1; \
-	done; \
-	mkdir -p $(BUILD)/syn/stage; \
-	state=$(BUILD)/syn/stage/rtl_state.txt; before=$$(cat $$state 2> /dev/null || true); \
-	$(call rtl_state,$(STAGE_LIST),$$state); \
-	if [ "$$before" != "$$(cat $$state)" ]; then $(ORFS_STAGE) clean_synth > /dev/null; fi; \
-	{ $(MAKE) --no-print-directory synth-stage && \
-	  $(MAKE) --no-print-directory synth-stage-hold; } || status=1; \
-	$(MAKE) --no-print-directory synth-glue || status=1; \
-	$(MAKE) --no-print-directory synth-table || status=1; \
+	$(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) synth-steps || status=1; \
+	$(MAKE) --no-print-directory synth-table SYNTH_STEP_TIMES=$(SYNTH_LOG) || status=1; \
 	exit $$status
 
 # The reduced stage is timed after synthesis, before the layout steps start.

@@ -16,8 +16,11 @@ also listed in Merak-TIADC Known Issues (``doc/known_issues.rst``).
 2. Findings
 ===========
 
-The findings are listed below with their fix and covering test. Test names
-refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
+The findings are listed below with their fix and covering test or run. Plain
+test names are top-level tests of ``dv/tb/tests``. Unit tests are those of
+``dv/unit``, model tests are the pytest cases of ``dv/model/tests``, and the
+proofs of ``make formal`` are those of ``dv/formal``. Synthesis figures are
+given once, in Merak-TIADC Build and Check Flow, section 6.5.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -36,8 +39,10 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - The next instant is the first sample at or after the change block that
        lies at least the new Msigma after the last instant. Writing the same
        value is no change.
-     - ``mk_calsched`` unit test (every residue, 7 to 9, 9 to 7, 63 to 7,
-       7 to 7), top-level ``msigma_sweep``
+     - ``mk_calsched`` unit test (7 to 9, 9 to 7, 63 to 7 and 7 to 7 at
+       every residue), ``msigma_sweep`` (9 to 7 and 63 to 7 at every
+       residue, every strobe checked for a spacing of at least 7 samples,
+       output matched against the model)
    * - R2
      - A watchdog rollback was overwritten by updates already in the
        estimator loop, so every restored entry held the diverged value plus
@@ -59,8 +64,9 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
        disarmed. The last-good copy carries its model and a model change
        invalidates it.
      - ``guard_startup`` (start-up and a timing to bandwidth model change
-       with the target 3 guard settings), ``mk_nlms`` unit test
-       ``outlier``
+       with the target 3 guard settings, both converging), ``mk_nlms`` unit
+       test ``outlier`` (recommended guard settings from start-up, with a
+       parameter step, a freeze and a reference change)
    * - R4
      - Invalid blocks and pre-reset register contents fed the stage windows
        and the estimator.
@@ -68,7 +74,9 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - Invalid blocks are zeroed at ingest, window taps of invalid blocks are
        masked by reset tags, the guard rejects reserved samples of invalid
        blocks, and beats whose windows reached an invalid block are flagged.
-     - ``reset_traffic``, ``valid_gap``, ``mk_gsi_stage`` unit test
+     - ``reset_traffic`` (three resets under traffic from a random initial
+       state, model match), ``valid_gap``, ``mk_gsi_stage`` unit test
+       (mid-stream reset and valid gaps)
    * - R5
      - One beat enters and at most one leaves every clock, so a skid FIFO
        never drains and latency grows for ever after a stall.
@@ -76,20 +84,26 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - Fixed latency while the FIFO is empty. On overflow the backlog is
        discarded, counted and flagged at resumption. A register command does
        the same.
-     - ``mk_axis_out`` unit test, ``backpressure``
+     - ``mk_axis_out`` unit test, ``backpressure`` (single dips, 63, 64 and
+       100-clock holds, overflow count, resumption flag and return to the
+       fixed latency)
    * - R6
      - The NLMS update had the wrong sign, and alpha diverged.
      - high
      - ``e = sigma - sigma_hat`` and ``gamma += mu*e*grad/(zeta+|grad|^2)``
        in both models and the RTL.
-     - ``sign_check``, ``mk_nlms`` unit test, double-model tests
+     - ``sign_check``, ``target2_convergence``, ``mk_nlms`` unit tests,
+       model tests ``test_nlms_converges_on_exact_plant`` and
+       ``test_converges_to_double_nlms``
    * - R7
      - The reference had no term for the calibration path delay, so a common
        delay of several samples clamped every phi.
      - high
      - Phase and amplitude trim registers. The common gain and timing are
        removed at commit, selectable by register.
-     - ``path_trim``
+     - ``path_trim`` (settling and delay in the path, trims programmed,
+       convergence and no clamped parameter), ``mk_pbank`` unit test (mean
+       removal on and off)
    * - R8
      - The seven-clock estimator loop held nine serial operations, so every
        second sample was dropped and the regressor lost rank.
@@ -97,8 +111,9 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - phi squared and cubed are refreshed outside the loop, the loop closes
        in seven clocks and no sample is dropped in steady state. The
        reference frequency rule keeps the phase step away from 0 and pi.
-     - ``mk_nlms`` unit test with its no-drop assertion,
-       ``target2_convergence``
+     - ``mk_nlms`` unit tests with their check that no reserved sample is
+       skipped as busy at Msigma 7, ``est_lms_switch`` (``CNT_BUSY_SKIP``
+       zero at Msigma 7), ``target2_convergence``
    * - R9
      - The stage budget assumed one operation per pipeline stage, which gives
        130 to 178 clocks in total against 120.
@@ -106,9 +121,9 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - Carry-save trees per pipeline stage, precomputed ``hinv*phi^l`` and
        an aGSI correction that reuses Pass 1 values. Stage budget 16 clocks,
        total 107.
-     - ``target4_latency``. ``make synth-stage`` on the full stage meets
-       1875 ps at the slow corner (+59.4 ps) with lane copies of the tag
-       selects and hierarchy kept at lane, slot and aGSI boundaries.
+     - ``target4_latency`` (``LATENCY`` and the latency of every beat in
+       all 112 mode settings), the stage step of ``make synth`` (full-size
+       stage timed at the slow corner)
    * - R10
      - The guard gated updates on the out-of-band monitor, which reads about
        -29 dBFS at start-up from uncorrected offsets alone.
@@ -116,23 +131,25 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - The out-of-band monitor flags, counts and interrupts but never gates
        updates.
      - ``guard_oob_startup`` (start-up flagged out of band and still
-       converging), ``target3_robustness``
+       converging), ``target3_robustness``. Offsets alone barely register at
+       the monitor, so the test uses an offset pattern at 0.875 pi (known
+       issue).
    * - R11
      - The cell estimate was several times too low, and one full stage needs
        more memory to lay out than the machine has.
      - high
      - The stage is parameterized in lanes and taps, and the layout flow runs
        a reduced configuration of the same RTL.
-     - ``make synth-stage`` (1,990,358 cells at full size). The layout of
-       ``make pnr`` was not run (known issue).
+     - The stage step of ``make synth`` (cell count of the full-size stage).
+       The layout of ``make pnr`` was not run (known issue).
    * - R12
      - Offset and gain as ``(y - alpha)*g`` is three operations in series
        against a two-clock budget.
      - medium
      - ``x = y*g + o`` with the offset and the rounding constant merged into
        the partial products.
-     - ``make synth-unit UNIT=mk_ogcorr`` (step of ``make synth``): +333.8 ps
-       at the slow corner, 29,157 cells
+     - The ``mk_ogcorr`` step of ``make synth`` (``make synth-unit
+       UNIT=mk_ogcorr``), timed at the slow corner
    * - R13
      - Subtracting the mean beta at commit leaves a gain mismatch, because
        gain is multiplicative. Even sub-ADCs at beta 0.10 and odd ones at 0
@@ -140,7 +157,8 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
      - high
      - ``g_k = (1 + mean beta)/(1 + beta_k)`` and ``o_k = -alpha_k*g_k``.
        The mean phi is removed only in the timing model.
-     - ``mk_pbank`` unit test (alternating beta case)
+     - ``mk_pbank`` unit test (odd and even betas at opposite ends of
+       their range, gains checked against the model)
    * - R14
      - Discarding the backlog withdrew a beat already offered on the stream,
        which breaks the AXI4-Stream rule that valid and payload hold until
@@ -176,5 +194,6 @@ refer to ``dv/tb/tests`` (top level) and ``dv/unit`` (unit testbenches).
        and the plan's tables disagreed on whether the sequence restarts.
      - medium
      - One rule, the same as R1, defined on absolute sample indices.
-     - ``mk_calsched`` unit test (63 to 7 at every residue), model tests,
-       ``make formal`` (mk_calsched spacing proof)
+     - ``mk_calsched`` unit test (63 to 7 at every residue), model test
+       ``test_msigma_change_spacing_every_residue``, ``make formal``
+       (mk_calsched spacing proof)

@@ -79,8 +79,8 @@ mutants and coverage, and it is the command that continuous integration runs.
      - synthesis of one full-size ``mk_gsi_stage`` and its slow-corner timing
      - no
    * - ``synth``
-     - every unit of ``mk_top`` at full size, one at a time, the stage
-       through ``synth-stage``, then the top-level glue and the table of
+     - every unit of ``mk_top`` at full size and the stage, side by side
+       under a memory bound, then the top-level glue and the table of
        section 6
      - no
    * - ``synth-unit UNIT=<module>``
@@ -89,6 +89,9 @@ mutants and coverage, and it is the command that continuous integration runs.
      - no
    * - ``synth-unit-sta UNIT=<module>``
      - both corners of an existing unit netlist, without synthesis
+     - no
+   * - ``synth-stage-sta``
+     - setup and kept-module timing of an existing stage netlist
      - no
    * - ``synth-stage-hold``
      - fast-corner hold of the netlist that ``synth-stage`` wrote
@@ -268,11 +271,13 @@ assign it on every path gives a latch for the same reason.
 
 Six full stages and the estimator make several million ASAP7 cells, more than
 one flat run fits in 24 GB, so ``make synth`` is hierarchical. Each distinct
-unit that ``mk_top`` instantiates is synthesized at full size on its own, one
-after the other, by the synthesis step of the stock OpenROAD flow for ASAP7,
-and the netlist of each is timed by OpenSTA. The glue of ``mk_top`` is then
-synthesized with every unit as a black box. Flow products stay under
-``build/syn/``, and nothing is copied from the flow into the repository.
+unit that ``mk_top`` instantiates is synthesized at full size on its own by
+the synthesis step of the stock OpenROAD flow for ASAP7, and the netlist of
+each is timed by OpenSTA. The glue of ``mk_top`` is then synthesized with
+every unit as a black box, and the table of every unit is written last.
+``make synth`` runs all of it unattended and fails when a step fails or a
+figure is missing. Flow products stay under ``build/syn/``, and nothing is
+copied from the flow into the repository.
 
 6.1 Units
 ---------
@@ -310,13 +315,76 @@ are listed below.
 ``build/syn/stage_modules.txt``. The six stages differ only in the constant
 ``STAGE`` that is written into the tag, so stage 1 stands for all six.
 
-A unit is synthesized again when its sources, the SDC or the config change,
-and its timing runs again when the netlist, the SDC, the config or
-``syn/sta.tcl`` is newer than its report. The digest of its sources, the
-commit and the number of changed files are kept in ``rtl_state.txt`` next to
-its reports. Synthesis takes only the clock period from the SDC, so after a
-change of the port budgets ``make synth-unit-sta UNIT=<unit>`` times the
-existing netlist again.
+The steps of ``make synth`` run side by side, at most ``SYNTH_JOBS`` (4) at a
+time, and each writes its output to ``build/syn/log/<step>.log`` with its
+wall-clock time and peak memory from ``/usr/bin/time``. The stage chain takes
+one job and the units share the other three, longest first, so the stage
+and the three largest units set the memory bound of the run. The steps and
+their sizes are listed below. The sizes are those of earlier single runs.
+
+.. list-table:: Steps of make synth
+   :header-rows: 1
+
+   * - Step
+     - Waits for
+     - Work
+     - Earlier run time and peak memory
+   * - ``stage``
+     - nothing
+     - stage netlist
+     - 41 min, 2.4 GB
+   * - ``stage-sta``
+     - ``stage``
+     - setup at the slow corner, then each kept module
+     - 5 min and 6.1 GB for the setup report, the module report not
+       measured
+   * - ``stage-hold``
+     - ``stage-sta``
+     - hold at the fast corner
+     - 9 min, 6.2 GB
+   * - one step per unit
+     - nothing
+     - ``make synth-unit UNIT=<unit>``
+     - 41 min and 0.9 GB for ``mk_nlms``, under 20 min and 0.6 GB for
+       each other unit
+   * - ``glue``
+     - ``stage`` and every unit
+     - ``make synth-glue``
+     - 2 min, 0.4 GB
+   * - table
+     - every step
+     - ``make synth-table``
+     - seconds
+
+A failed step leaves the others running, and the table is written in any case,
+listing what is missing. A step that runs longer than ``SYNTH_STEP_LIMIT`` (4
+hours) is stopped with every process it started, and fails. From the earlier
+figures the stage chain should take about an hour on a machine of its own, and
+the units finish within it. With four jobs the peaks add up to about 8 GB, so
+another layout or build can share a 24 GB machine. The stage timing runs are
+kept one after the other, because side by side they would double the largest
+peak. ``mk_bweq`` has no complete run yet, so its size is not in this budget.
+
+A unit or stage netlist is mapped again only when the digest of its inputs
+changes. The digest covers the sources of the file list, every ``rtl/*.vh``,
+the config, the clock period line of the SDC, the flow variables of the run
+and, for the stage, ``syn/stage/hierarchy.tcl``. The flow's own rule, which
+maps again after any newer file time, is not used, so a source or SDC that was
+touched but not changed leaves the netlist in place. The digest, the commit,
+the number of changed files and the time are kept in ``rtl_state.txt`` next to
+the reports, and the digest of a completed netlist in ``netlist_digest.txt``.
+A timing report runs again when the netlist, the SDC, the config or its script
+is newer than the report. Synthesis takes only the clock period from the SDC,
+so after a change of the port budgets the timing runs again on the existing
+netlists.
+
+A netlist of an earlier flow has no digest file and is mapped again. With
+``SYNTH_STAGE_REUSE=1`` a stage netlist of that kind is taken as found
+instead, for example one from an earlier ``make synth-stage`` in the same
+build folder, and its ``rtl_state.txt`` and the table say that its sources
+were not checked. For a test of the flow itself, ``SYNTH_UNITS`` can list a
+few units, and ``SYNTH_STAGE=`` and ``SYNTH_GLUE=`` leave out the stage and
+the glue. Such a run gives no figure of the design.
 
 6.2 Constraints
 ---------------
@@ -349,11 +417,21 @@ unit's ``clk``. The glue paths therefore run from register to register, and
 the top-level ports keep the delays of the SDC. The glue cell count leaves
 the boundary flops out.
 
+A black box in a netlist would hide every path through it, so
+``syn/sta.tcl`` stops when an instance has neither a library cell nor a
+module.
+
 ``make synth-table`` writes ``build/syn/synth_table.txt``, one line per unit
-with the cells, both slacks and failing endpoint counts, the worst setup
-path, the run time and peak memory of the synthesis steps (from the flow
-logs), the time of both timing runs and the RTL state. A unit without both
-reports is listed as not run and fails the target.
+with the cells, the area, both slacks and failing endpoint counts, the run
+time and peak memory of the synthesis steps (from the flow logs), the time
+and peak memory of the timing runs (from ``/usr/bin/time``), the RTL state
+and the worst setup path. The cell count is that of OpenSTA and the area
+that of the flow's ``synth_stat`` report, with the register-file macros at
+the area of their Liberty view. Under ``make synth`` the table also lists the
+wall-clock time and peak memory of every step. The same rows are written as
+a reStructuredText list-table (``synth_table.rst``) for section 6.5 and as a
+Markdown table (``synth_table.md``) for the README. A missing unit, report,
+log or field fails the target, and the unit is listed with the reason.
 
 6.4 What Is Not Timed
 ---------------------

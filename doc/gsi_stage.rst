@@ -230,7 +230,7 @@ own, so the script merges kept modules that are equal up to the names of
 internal objects. The sixteen Pass 2 lanes then share one module, and each of
 the five distinct modules is mapped once with the ABC area script
 (``ABC_AREA=1``). The target writes the stage timing to
-``build/syn/stage_report.txt`` and the timing of each kept module, from
+``build/syn/stage/setup_WC.txt`` and the timing of each kept module, from
 ``syn/stage/module_sta.tcl``, to ``build/syn/stage_modules.txt``.
 
 Every run was made from a copy of the repository on the shared 8-core machine.

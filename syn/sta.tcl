@@ -27,6 +27,19 @@ read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC_FILE)
 
+# A module that no netlist defines is linked as an empty black box, and every
+# path through it would go untimed, so the run stops instead.
+set unlinked 0
+foreach cell [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
+  if { [get_property $cell liberty_cell] eq "NULL" } {
+    puts "ERROR: [get_full_name $cell] ([get_property $cell ref_name]) has no library cell"
+    incr unlinked
+  }
+}
+if { $unlinked > 0 } {
+  error "$unlinked instances have no library cell or module"
+}
+
 # The reset net has no buffer tree before placement, so only data pins are timed here.
 set_false_path -from [get_ports rst_n]
 

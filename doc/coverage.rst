@@ -244,13 +244,12 @@ give no point.
      - 99.3%
      - 108
 
-Three branch points were never hit, and each is reachable. The saturation
-of the consecutive-outlier count of ``mk_guard_resid.v`` (line 181) needs
-255 outliers in a row on one sub-ADC, the saturation of the step backoff of
-``mk_guard_wdog.v`` (line 135) needs seven divergences without a clean
-window, and the saturated response word of ``mk_farrow_est.v`` (line 199)
-needs a subfilter response beyond the 22-bit range, which the committed
-tables do not give. No test drives them.
+The saturation of the consecutive-outlier count of ``mk_guard_resid.v``
+(line 181) is hit by ``branch_outlier_run``, and the saturation of the step
+backoff of ``mk_guard_wdog.v`` (line 135) by ``branch_backoff``. The
+subfilter response saturation of ``mk_farrow_est.v`` (line 199) cannot act,
+because ``sum |C_l|`` is at most 7.62 for every committed table, and it is
+excluded.
 
 The branch of ``mk_axis_out.v`` for a FIFO read landing while the second
 register is held, and the clamp of the ``mk_calsched.v`` distance counter,

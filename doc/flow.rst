@@ -266,6 +266,14 @@ latch for it, so such functions must be ``automatic``. A loop variable
 declared in the module and used in a combinational block that does not
 assign it on every path gives a latch for the same reason.
 
+Note also that the front end evaluates constant functions once for every
+parameter set of every instance, and ``read_slang`` does so for the
+black-boxed stages as well. A localparam that sums over all earlier taps in
+every generate iteration grows with the square of the tap count, and in
+``mk_gsi_tap_sum`` it made the ``mk_top`` part of ``make elab`` take 11
+minutes. ``mk_gsi_tap_sum`` therefore builds the row count and row base of
+every tap once, as packed tables.
+
 6. Synthesis and Timing
 =======================
 
@@ -678,7 +686,7 @@ kept as the reference for section 10.2.
 -----------------
 
 The parts below were measured one at a time on the same 8-core machine while
-other engineers built and synthesized on it, with a load average of 17 to
+other engineers built and synthesized on it, with a load average of 15 to
 33, so the wall-clock times are far above those of a machine of its own. The
 processor time (user and system, children included, from ``/usr/bin/time``)
 depends much less on the load and is the figure to add up for a machine with
@@ -700,13 +708,18 @@ fewer cores.
      - more than 4 min 45 s
      - stopped at 2.2 GB to free memory for the other engineers
    * - ``make lint-verilator-stage``
-     - 2 min 56 s
-     - 62 s
-     - one full stage, 385 MB
+     - 35 s
+     - 29 s
+     - one full stage, 387 MB
    * - ``make lint-slang``
-     - 53 s
-     - 22 s
+     - 3.0 s
+     - 2.6 s
      - ``mk_top`` and one stage
+   * - ``make elab``
+     - 3 min 52 s
+     - 3 min 39 s
+     - ``mk_top`` with six black-boxed stages 45 s, then one stage 3 min 7 s,
+       3.3 GB at most
    * - ``make lint-verible``, ``make lint-style``
      - 1 s, 2 s
      - 0.3 s, 1.9 s

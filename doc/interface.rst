@@ -143,7 +143,8 @@ lanes that reach the port early.
 The settings of the inject timeline (``MSIGMA``, ``LEAD``, ``REF_FREQ``,
 ``REF_AMP``, ``TRIM_PHASE`` and the off mode) apply from the second cycle after
 the access phase that writes them, one clock later than the other settings,
-so that ``cal_inject`` and ``cal_dac_word`` leave registers.
+so that ``cal_inject`` and ``cal_dac_word`` leave registers. ``cal_inject``
+then passes the reset gate of section 7.
 
 The NCO phase advances by ``16*REF_FREQ`` every clock from 0 in the first
 cycle after reset. ``cal_dac_word`` in cycle ``c`` is the tone at the first
@@ -645,9 +646,11 @@ the sequencer, the NCO, the estimator state (to zero), both banks (to zero
 parameters, so ``g`` and ``hinv`` are 1.0), the registers and the counters.
 Data registers are not reset. While ``rst_n`` is low no port accepts a
 transfer. ``s_apb_pready``, ``m_axis_tvalid``, ``cal_inject`` and ``irq`` are
-low, and the ADC input is ignored. Blocks ingested before reset never produce
-beats, and the first beats after reset carry the window-invalid flag until
-their windows hold only blocks ingested after reset.
+low, and the ADC input is ignored. These four outputs are gated by ``rst_n``
+at the port, because each must already be low in the first cycle of a reset,
+before the reset has reached any register. Blocks ingested before reset never
+produce beats, and the first beats after reset carry the window-invalid flag
+until their windows hold only blocks ingested after reset.
 
 8. Interrupt
 ============

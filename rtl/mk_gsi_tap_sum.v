@@ -25,6 +25,9 @@ module mk_gsi_tap_sum #(
   // unsigned by flipping the sample sign bit, and the offsets this leaves are
   // summed into one constant row together with the rounding half.
 
+  localparam integer COUNT_W = 8;
+  localparam integer BASE_W = 16;
+
   // ---------------------------------------------------------------------------
   // Tap digits
   // ---------------------------------------------------------------------------
@@ -102,57 +105,77 @@ module mk_gsi_tap_sum #(
   // A digit held by both tables is added without a multiplexer. The other
   // digits of the two tables are paired in shift order on shared rows.
   function [31:0] shared_mask;
-    input integer value_0;
-    input integer value_1;
+    input [31:0] plus_0;
+    input [31:0] minus_0;
+    input [31:0] plus_1;
+    input [31:0] minus_1;
     begin
-      shared_mask = (digit_mask(value_0, 0) & digit_mask(value_1, 0)) |
-          (digit_mask(value_0, 1) & digit_mask(value_1, 1));
-    end
-  endfunction
-
-  function [31:0] own_mask;
-    input integer value;
-    input integer other;
-    begin
-      own_mask = (digit_mask(value, 0) | digit_mask(value, 1)) & ~shared_mask(value, other);
+      shared_mask = (plus_0 & plus_1) | (minus_0 & minus_1);
     end
   endfunction
 
   function integer tap_rows;
     input integer value_0;
     input integer value_1;
+    reg [31:0] plus_0;
+    reg [31:0] minus_0;
+    reg [31:0] plus_1;
+    reg [31:0] minus_1;
+    reg [31:0] shared;
     integer count_0;
     integer count_1;
     begin
-      count_0 = bit_count(own_mask(value_0, value_1));
-      count_1 = bit_count(own_mask(value_1, value_0));
-      tap_rows = bit_count(shared_mask(value_0, value_1)) +
-          ((count_0 > count_1) ? count_0 : count_1);
+      plus_0   = digit_mask(value_0, 0);
+      minus_0  = digit_mask(value_0, 1);
+      plus_1   = digit_mask(value_1, 0);
+      minus_1  = digit_mask(value_1, 1);
+      shared   = shared_mask(plus_0, minus_0, plus_1, minus_1);
+      count_0  = bit_count((plus_0 | minus_0) & ~shared);
+      count_1  = bit_count((plus_1 | minus_1) & ~shared);
+      tap_rows = bit_count(shared) + ((count_0 > count_1) ? count_0 : count_1);
     end
   endfunction
 
-  function integer rows_before;
-    input integer limit;
+  // Rows of every tap in one field each. The row bases are running sums of
+  // these fields, taken once here because a sum per tap makes elaboration
+  // time grow with the square of the tap count.
+  function [2*HALF*COUNT_W-1:0] row_counts;
+    input integer unused;
     integer position;
+    integer count;
     begin
-      rows_before = 0;
-      for (position = 0; position < limit; position = position + 1) begin
-        rows_before = rows_before +
+      row_counts = {2 * HALF * COUNT_W{1'b0}};
+      for (position = 0; position < 2 * HALF; position = position + 1) begin
+        count =
             tap_rows(tap_of(TAPS_0, distance_of(position)), tap_of(TAPS_1, distance_of(position)));
+        row_counts[position*COUNT_W+:COUNT_W] = count[COUNT_W-1:0];
+      end
+    end
+  endfunction
+
+  function [2*HALF*BASE_W-1:0] row_bases;
+    input [2*HALF*COUNT_W-1:0] counts;
+    integer position;
+    integer base;
+    begin
+      row_bases = {2 * HALF * BASE_W{1'b0}};
+      base      = 0;
+      for (position = 0; position < 2 * HALF; position = position + 1) begin
+        row_bases[position*BASE_W+:BASE_W] = base[BASE_W-1:0];
+        base = base + counts[position*COUNT_W+:COUNT_W];
       end
     end
   endfunction
 
   function integer max_tap_rows;
-    input integer limit;
+    input [2*HALF*COUNT_W-1:0] counts;
     integer position;
-    integer count;
     begin
       max_tap_rows = 1;
-      for (position = 0; position < limit; position = position + 1) begin
-        count =
-            tap_rows(tap_of(TAPS_0, distance_of(position)), tap_of(TAPS_1, distance_of(position)));
-        if (count > max_tap_rows) max_tap_rows = count;
+      for (position = 0; position < 2 * HALF; position = position + 1) begin
+        if (counts[position*COUNT_W+:COUNT_W] > max_tap_rows) begin
+          max_tap_rows = counts[position*COUNT_W+:COUNT_W];
+        end
       end
     end
   endfunction
@@ -227,8 +250,11 @@ module mk_gsi_tap_sum #(
           TAPS_1)) << (SAMPLE_W - 1)) + (64'd1 << (ROUND_SHIFT - 1))
   ) + 1;
   localparam integer QUOTIENT_W = SUM_W - ROUND_SHIFT;
-  localparam integer DIGITS = max_tap_rows(2 * HALF);
-  localparam integer ROWS = rows_before(2 * HALF) + 1;
+  localparam [2*HALF*COUNT_W-1:0] ROW_COUNTS = row_counts(0);
+  localparam [2*HALF*BASE_W-1:0] ROW_BASES = row_bases(ROW_COUNTS);
+  localparam integer DIGITS = max_tap_rows(ROW_COUNTS);
+  localparam integer ROWS = ROW_BASES[(2*HALF-1)*BASE_W+:BASE_W] +
+      ROW_COUNTS[(2*HALF-1)*COUNT_W+:COUNT_W] + 1;
   localparam [63:0] OFFSET_0 = offset_row(TAPS_0);
   localparam [63:0] OFFSET_1 = offset_row(TAPS_1);
 
@@ -245,15 +271,17 @@ module mk_gsi_tap_sum #(
     for (j = 0; j < 2 * HALF; j = j + 1) begin : g_tap
       localparam integer VALUE_0 = tap_of(TAPS_0, distance_of(j));
       localparam integer VALUE_1 = tap_of(TAPS_1, distance_of(j));
-      localparam [31:0] SHARED = shared_mask(VALUE_0, VALUE_1);
-      localparam [31:0] SHARED_MINUS = SHARED & digit_mask(VALUE_0, 1);
-      localparam [31:0] OWN_0 = own_mask(VALUE_0, VALUE_1);
-      localparam [31:0] OWN_1 = own_mask(VALUE_1, VALUE_0);
+      localparam [31:0] PLUS_0 = digit_mask(VALUE_0, 0);
       localparam [31:0] MINUS_0 = digit_mask(VALUE_0, 1);
+      localparam [31:0] PLUS_1 = digit_mask(VALUE_1, 0);
       localparam [31:0] MINUS_1 = digit_mask(VALUE_1, 1);
+      localparam [31:0] SHARED = shared_mask(PLUS_0, MINUS_0, PLUS_1, MINUS_1);
+      localparam [31:0] SHARED_MINUS = SHARED & MINUS_0;
+      localparam [31:0] OWN_0 = (PLUS_0 | MINUS_0) & ~SHARED;
+      localparam [31:0] OWN_1 = (PLUS_1 | MINUS_1) & ~SHARED;
       localparam integer SHARED_ROWS = bit_count(SHARED);
-      localparam integer TAP_ROWS = tap_rows(VALUE_0, VALUE_1);
-      localparam integer BASE = rows_before(j);
+      localparam integer TAP_ROWS = ROW_COUNTS[j*COUNT_W+:COUNT_W];
+      localparam integer BASE = ROW_BASES[j*BASE_W+:BASE_W];
       wire [SAMPLE_W-1:0] sample = s_samples[j*SAMPLE_W+:SAMPLE_W];
 
       // A positive digit adds the sample with its sign bit flipped, a negative

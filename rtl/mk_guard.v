@@ -29,8 +29,11 @@ module mk_guard (
     cfg_wdog_mult,
     cfg_wdog_window,
     cfg_reject_restart,
+    cfg_mu,
     oob_data,
     oob_tag,
+    s_x_tag,
+    s_out_tag,
     bank_active,
     bank_a_alpha,
     bank_a_beta,
@@ -41,12 +44,15 @@ module mk_guard (
     gd_slot_accept,
     gd_outlier,
     gd_mu_shift,
+    mu_scaled,
     gd_rollback,
     gd_rollback_alpha,
     gd_rollback_beta,
     gd_rollback_phi,
     gd_oob,
     guard_evt,
+    m_x_tag,
+    m_out_tag,
     inc_rej_ovr,
     inc_rej_invalid,
     inc_rej_outlier,
@@ -70,6 +76,7 @@ module mk_guard (
   localparam integer MULT_W = 8;
   localparam integer RUN_W = 8;
   localparam integer SHIFT_W = 3;
+  localparam integer MU_W = 18;
   localparam integer AMP_W = 12;
   localparam integer TRIM_AMP_W = 18;
   localparam integer PAR_VEC_W = LANES * PAR_W;
@@ -107,12 +114,15 @@ module mk_guard (
   input wire [31:0] cfg_reject_restart;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [POWER_W-1:0] cfg_oob_thresh;
+  input wire [MU_W-1:0] cfg_mu;
   input wire [LANES*X_W-1:0] oob_data;
 
   // The monitor reads only the valid bit of the stage 6 tag.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TAG_W-1:0] oob_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TAG_W-1:0] s_x_tag;
+  input wire [TAG_W-1:0] s_out_tag;
   input wire bank_active;
   input wire [PAR_VEC_W-1:0] bank_a_alpha;
   input wire [PAR_VEC_W-1:0] bank_a_beta;
@@ -124,12 +134,15 @@ module mk_guard (
   output wire [MAX_RESERVED-1:0] gd_slot_accept;
   output wire [MAX_RESERVED-1:0] gd_outlier;
   output wire [SHIFT_W-1:0] gd_mu_shift;
+  output wire [MU_W-1:0] mu_scaled;
   output wire gd_rollback;
   output wire [PAR_VEC_W-1:0] gd_rollback_alpha;
   output wire [PAR_VEC_W-1:0] gd_rollback_beta;
   output wire [PAR_VEC_W-1:0] gd_rollback_phi;
   output wire gd_oob;
   output wire [TAG_EVT_W-1:0] guard_evt;
+  output wire [TAG_W-1:0] m_x_tag;
+  output wire [TAG_W-1:0] m_out_tag;
   output wire [COUNT_W-1:0] inc_rej_ovr;
   output wire [COUNT_W-1:0] inc_rej_invalid;
   output wire [COUNT_W-1:0] inc_rej_outlier;
@@ -332,5 +345,18 @@ module mk_guard (
   assign guard_acquire           = acq;
   assign guard_residual          = residual;
   assign guard_floor             = wd_floor;
+
+  // ---------------------------------------------------------------------------
+  // Step backoff and block flags
+  // ---------------------------------------------------------------------------
+  // The flags of a block are ready exactly as it leaves stage 1, and the
+  // out-of-band flag as it leaves the equalizer, so both join the passing
+  // tags without a register.
+  wire [TAG_W-1:0] block_flags = {{(TAG_W - TAG_EVT_W) {1'b0}}, guard_evt} << TAG_EVT_LSB;
+  wire [TAG_W-1:0] oob_flag = {{(TAG_W - 1) {1'b0}}, gd_oob} << (TAG_EVT_LSB + EVT_OOB);
+
+  assign mu_scaled = cfg_mu >> gd_mu_shift;
+  assign m_x_tag   = s_x_tag | block_flags;
+  assign m_out_tag = s_out_tag | oob_flag;
 
 endmodule

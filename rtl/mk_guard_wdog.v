@@ -196,21 +196,28 @@ module mk_guard_wdog (
   // ---------------------------------------------------------------------------
   // Rollback
   // ---------------------------------------------------------------------------
+  // event_reg is high exactly while event_count_reg is not zero. It is kept
+  // as a flop of its own because the flag joins the block tags on their way
+  // between the stages.
   reg               rollback_reg;
   reg [EVENT_W-1:0] event_count_reg;
+  reg               event_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rollback_reg    <= 1'b0;
       freeze_reg      <= 1'b0;
       event_count_reg <= {EVENT_W{1'b0}};
+      event_reg       <= 1'b0;
     end else begin
       rollback_reg <= wd_diverge && good_valid_reg;
       freeze_reg   <= wd_diverge;
       if (wd_diverge && good_valid_reg) begin
         event_count_reg <= EVENT_CYCLES;
+        event_reg       <= 1'b1;
       end else if (event_count_reg != {EVENT_W{1'b0}}) begin
         event_count_reg <= event_count_reg - 1'b1;
+        event_reg       <= event_count_reg != {{(EVENT_W - 1) {1'b0}}, 1'b1};
       end
     end
   end
@@ -222,7 +229,7 @@ module mk_guard_wdog (
   assign gd_rollback_alpha = good_alpha_reg;
   assign gd_rollback_beta  = good_beta_reg;
   assign gd_rollback_phi   = good_phi_reg;
-  assign rollback_event    = event_count_reg != {EVENT_W{1'b0}};
+  assign rollback_event    = event_reg;
   assign inc_freeze        = freeze_reg;
 
 endmodule

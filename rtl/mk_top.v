@@ -207,8 +207,12 @@ module mk_top (
   // Offset and gain correction
   // ---------------------------------------------------------------------------
   wire [BLOCK_W-1:0] stage_x  [0:NUM_STAGES];
-  wire [BLOCK_W-1:0] stage_y  [0:NUM_STAGES];
   wire [  TAG_W-1:0] stage_tag[0:NUM_STAGES];
+
+  // Stage 6 y is not used past the last stage
+  // verilator lint_off UNUSEDSIGNAL
+  wire [BLOCK_W-1:0] stage_y  [1:NUM_STAGES];
+  // verilator lint_on UNUSEDSIGNAL
 
   mk_ogcorr u_ogcorr (
       .clk        (clk),
@@ -223,21 +227,37 @@ module mk_top (
       .m_x_tag    (stage_tag[0])
   );
 
-  assign stage_y[0] = stage_x[0];
-
   // ---------------------------------------------------------------------------
   // Compensation stages
   // ---------------------------------------------------------------------------
-  // The guard flags of a block arrive exactly as the block leaves stage 1, so
-  // they join its tag there.
-  wire [TAG_EVT_W-1:0] guard_evt;
+  // Stage 1 takes x on both inputs. Its tag passes mk_guard, which adds the
+  // guard flags of the block, on the way to stage 2.
   wire [TAG_W-1:0] stage1_tag;
+
+  mk_gsi_stage #(
+      .STAGE(1)
+  ) u_stage_1 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_x_data   (stage_x[0]),
+      .s_y_data   (stage_x[0]),
+      .s_x_tag    (stage_tag[0]),
+      .bank_a_hinv(bank_a_hinv),
+      .bank_b_hinv(bank_b_hinv),
+      .bank_a_hp1 (bank_a_hp1),
+      .bank_b_hp1 (bank_b_hp1),
+      .bank_a_hp2 (bank_a_hp2),
+      .bank_b_hp2 (bank_b_hp2),
+      .bank_a_hp3 (bank_a_hp3),
+      .bank_b_hp3 (bank_b_hp3),
+      .m_x_data   (stage_x[1]),
+      .m_y_data   (stage_y[1]),
+      .m_x_tag    (stage1_tag)
+  );
 
   genvar stage;
   generate
-    for (stage = 1; stage <= NUM_STAGES; stage = stage + 1) begin : g_stage
-      wire [TAG_W-1:0] tag_out;
-
+    for (stage = 2; stage <= NUM_STAGES; stage = stage + 1) begin : g_stage
       mk_gsi_stage #(
           .STAGE(stage)
       ) u_stage (
@@ -256,55 +276,36 @@ module mk_top (
           .bank_b_hp3 (bank_b_hp3),
           .m_x_data   (stage_x[stage]),
           .m_y_data   (stage_y[stage]),
-          .m_x_tag    (tag_out)
+          .m_x_tag    (stage_tag[stage])
       );
-
-      if (stage == 1) begin : g_merge
-        assign stage_tag[stage] = stage1_tag;
-      end else begin : g_pass
-        assign stage_tag[stage] = tag_out;
-      end
     end
   endgenerate
-
-  wire [TAG_W-1:0] guard_evt_field;
-  assign guard_evt_field = {{(TAG_W - TAG_EVT_W) {1'b0}}, guard_evt} << TAG_EVT_LSB;
-  assign stage1_tag      = g_stage[1].tag_out | guard_evt_field;
 
   // ---------------------------------------------------------------------------
   // Equalizer and output stream
   // ---------------------------------------------------------------------------
   wire [AXIS_DATA_W-1:0] out_data;
+  wire [TAG_W-1:0] bweq_tag;
   wire [TAG_W-1:0] out_tag;
   wire [FIFO_LEVEL_W-1:0] fifo_level;
   wire [FIFO_LEVEL_W-1:0] overflow_inc;
 
-  // Stage 6 y is not used past the last stage
-  // verilator lint_off UNUSEDSIGNAL
-  wire [BLOCK_W-1:0] unused_y;
-  // verilator lint_on UNUSEDSIGNAL
-  assign unused_y = stage_y[NUM_STAGES];
-
+  // The out-of-band flag reads the stage 6 output, so mk_guard adds it to
+  // the tag after the equalizer.
   mk_bweq u_bweq (
       .clk       (clk),
       .rst_n     (rst_n),
       .s_x_data  (stage_x[NUM_STAGES]),
       .s_x_tag   (stage_tag[NUM_STAGES]),
       .m_out_data(out_data),
-      .m_out_tag (out_tag)
+      .m_out_tag (bweq_tag)
   );
-
-  // The out-of-band flag reads the stage 6 output, so it joins the tag after
-  // the equalizer.
-  wire gd_oob;
-  wire [TAG_W-1:0] out_tag_flagged;
-  assign out_tag_flagged = out_tag | ({{(TAG_W - 1) {1'b0}}, gd_oob} << (TAG_EVT_LSB + EVT_OOB));
 
   mk_axis_out u_axis_out (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_out_data   (out_data),
-      .s_out_tag    (out_tag_flagged),
+      .s_out_tag    (out_tag),
       .cmd_discard  (cmd_discard),
       .m_axis_tready(m_axis_tready),
       .m_axis_tvalid(m_axis_tvalid),
@@ -351,6 +352,7 @@ module mk_top (
   wire [PAR_VEC_W-1:0] gd_rollback_beta;
   wire [PAR_VEC_W-1:0] gd_rollback_phi;
   wire [MU_W-1:0] mu_scaled;
+  wire gd_oob;
 
   wire [COUNT_W-1:0] inc_rej_ovr;
   wire [COUNT_W-1:0] inc_rej_invalid;
@@ -362,9 +364,8 @@ module mk_top (
   wire inc_oob;
   wire inc_acquire;
 
-  // Step backoff of the watchdog
-  assign mu_scaled = cfg_mu >> gd_mu_shift;
-
+  // The event flags reach the stream through m_x_tag, and the unit testbench
+  // of the estimator reads them at guard_evt.
   mk_guard u_guard (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -392,8 +393,11 @@ module mk_top (
       .cfg_wdog_mult     (cfg_wdog_mult),
       .cfg_wdog_window   (cfg_wdog_window),
       .cfg_reject_restart(cfg_reject_restart),
+      .cfg_mu            (cfg_mu),
       .oob_data          (stage_x[NUM_STAGES]),
       .oob_tag           (stage_tag[NUM_STAGES]),
+      .s_x_tag           (stage1_tag),
+      .s_out_tag         (bweq_tag),
       .bank_active       (bank_active),
       .bank_a_alpha      (bank_a_alpha),
       .bank_a_beta       (bank_a_beta),
@@ -404,12 +408,17 @@ module mk_top (
       .gd_slot_accept    (gd_slot_accept),
       .gd_outlier        (gd_outlier),
       .gd_mu_shift       (gd_mu_shift),
+      .mu_scaled         (mu_scaled),
       .gd_rollback       (gd_rollback),
       .gd_rollback_alpha (gd_rollback_alpha),
       .gd_rollback_beta  (gd_rollback_beta),
       .gd_rollback_phi   (gd_rollback_phi),
       .gd_oob            (gd_oob),
-      .guard_evt         (guard_evt),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .guard_evt         (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .m_x_tag           (stage_tag[1]),
+      .m_out_tag         (out_tag),
       .inc_rej_ovr       (inc_rej_ovr),
       .inc_rej_invalid   (inc_rej_invalid),
       .inc_rej_outlier   (inc_rej_outlier),

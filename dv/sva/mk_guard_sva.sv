@@ -3,30 +3,41 @@
 // =============================================================================
 
 module mk_guard_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [2:0] res_slot_valid,
-    input logic [2:0] res_slot_ovr,
-    input logic [2:0] res_slot_ovr_prev,
-    input logic       res_blk_valid,
-    input logic [2:0] gd_slot_accept,
-    input logic [1:0] inc_rej_ovr,
-    input logic [1:0] inc_rej_invalid,
-    input logic [1:0] inc_rej_outlier,
-    input logic [2:0] nl_test,
-    input logic [2:0] gd_outlier,
-    input logic [2:0] gd_mu_shift,
-    input logic       gd_rollback,
-    input logic       gd_oob,
-    input logic       inc_freeze,
-    input logic       inc_oob,
-    input logic       inc_acquire,
-    input logic       guard_acquire,
-    input logic       guard_last_good,
-    input logic       wd_diverge,
-    input logic       entry,
-    input logic [3:0] guard_evt
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 2:0] res_slot_valid,
+    input logic [ 2:0] res_slot_ovr,
+    input logic [ 2:0] res_slot_ovr_prev,
+    input logic        res_blk_valid,
+    input logic [ 2:0] gd_slot_accept,
+    input logic [ 1:0] inc_rej_ovr,
+    input logic [ 1:0] inc_rej_invalid,
+    input logic [ 1:0] inc_rej_outlier,
+    input logic [ 2:0] nl_test,
+    input logic [ 2:0] gd_outlier,
+    input logic [ 2:0] gd_mu_shift,
+    input logic        gd_rollback,
+    input logic        gd_oob,
+    input logic        inc_freeze,
+    input logic        inc_oob,
+    input logic        inc_acquire,
+    input logic        guard_acquire,
+    input logic        guard_last_good,
+    input logic        wd_diverge,
+    input logic        entry,
+    input logic [ 3:0] guard_evt,
+    input logic [17:0] cfg_mu,
+    input logic [17:0] mu_scaled,
+    input logic [43:0] s_x_tag,
+    input logic [43:0] m_x_tag,
+    input logic [43:0] s_out_tag,
+    input logic [43:0] m_out_tag,
+    input logic [ 4:0] event_count,
+    input logic        event_flag
 );
+
+  localparam logic [43:0] EVENT_FIELD = 44'hF00;
+  localparam logic [43:0] OOB_FLAG = 44'h200;
 
   for (genvar s = 0; s < 3; s++) begin : g_slot
     // An accepted slot was valid, in a valid block and free of its own flags.
@@ -106,11 +117,33 @@ module mk_guard_sva (
   a_event_oob_low :
   assert property (@(posedge clk) disable iff (!rst_n) !guard_evt[1]);
 
+  a_event_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n) gd_rollback |-> guard_evt[2]);
+
+  // The watchdog event flop mirrors its count.
+  a_event_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) event_flag == (event_count != 5'd0));
+
   a_event_acquire :
   assert property (@(posedge clk) disable iff (!rst_n) guard_evt[3] == guard_acquire);
 
   a_acquire_after_reset :
   assert property (@(posedge clk) !rst_n |=> guard_acquire);
+
+  // Step after the backoff, halved once per shift step
+  a_step_backoff :
+  assert property (@(posedge clk) disable iff (!rst_n) mu_scaled == cfg_mu >> gd_mu_shift);
+
+  // The flags join the passing tags and leave every other field alone.
+  a_tag_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_x_tag & ~EVENT_FIELD) == (s_x_tag & ~EVENT_FIELD) &&
+      m_x_tag[11:8] == (s_x_tag[11:8] | guard_evt));
+
+  a_tag_oob :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_out_tag & ~OOB_FLAG) == (s_out_tag & ~OOB_FLAG) &&
+      m_out_tag[9] == (s_out_tag[9] || gd_oob));
 
 endmodule
 
@@ -137,5 +170,13 @@ bind mk_guard mk_guard_sva u_mk_guard_sva (
     .guard_last_good  (guard_last_good),
     .wd_diverge       (wd_diverge),
     .entry            (entry),
-    .guard_evt        (guard_evt)
+    .guard_evt        (guard_evt),
+    .cfg_mu           (cfg_mu),
+    .mu_scaled        (mu_scaled),
+    .s_x_tag          (s_x_tag),
+    .m_x_tag          (m_x_tag),
+    .s_out_tag        (s_out_tag),
+    .m_out_tag        (m_out_tag),
+    .event_count      (u_wdog.event_count_reg),
+    .event_flag       (u_wdog.event_reg)
 );

@@ -25,8 +25,8 @@ module mk_gsi_tap_sum #(
   // unsigned by flipping the sample sign bit, and the offsets this leaves are
   // summed into one constant row together with the rounding half.
 
-  localparam integer COUNT_W = 8;
-  localparam integer BASE_W = 16;
+  localparam integer COUNT_W = 32;
+  localparam integer BASE_W = 32;
 
   // ---------------------------------------------------------------------------
   // Tap digits
@@ -148,7 +148,7 @@ module mk_gsi_tap_sum #(
       for (position = 0; position < 2 * HALF; position = position + 1) begin
         count =
             tap_rows(tap_of(TAPS_0, distance_of(position)), tap_of(TAPS_1, distance_of(position)));
-        row_counts[position*COUNT_W+:COUNT_W] = count[COUNT_W-1:0];
+        row_counts[position*COUNT_W+:COUNT_W] = count;
       end
     end
   endfunction
@@ -161,7 +161,7 @@ module mk_gsi_tap_sum #(
       row_bases = {2 * HALF * BASE_W{1'b0}};
       base      = 0;
       for (position = 0; position < 2 * HALF; position = position + 1) begin
-        row_bases[position*BASE_W+:BASE_W] = base[BASE_W-1:0];
+        row_bases[position*BASE_W+:BASE_W] = base;
         base = base + counts[position*COUNT_W+:COUNT_W];
       end
     end

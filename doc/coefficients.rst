@@ -17,16 +17,21 @@ The script writes three files, each marked as generated on its first line.
 
 * ``rtl/mk_coeffs.vh`` holds the tables as flat localparam vectors, with tap
   ``d`` of a table of half-length ``H`` at bits ``(d+H)*24 +: 24``, and the
-  number of nonzero digits of each SOPOT table (``<NAME>_DIGITS``).
+  number of nonzero digits of each SOPOT table (``<NAME>_DIGITS``). The
+  equalizer table is the one table that is not centred. Its span is given by
+  ``BWEQ_E_FIRST`` and ``BWEQ_E_LAST``, and its tap ``d`` sits at bits
+  ``(d-BWEQ_E_FIRST)*24 +: 24``.
 * ``rtl/mk_cos_table.vh`` holds the function ``cos_quarter``, which returns
   ``round(131071*cos(pi/2*index/1024))`` for ``index`` 0 to 1024.
 * ``dv/model/coeff_table.py`` holds the same integers as Python lists, at
-  index ``d + H``, and ``COS_QUARTER``.
+  index ``d + H`` (``d - BWEQ_E_FIRST`` for ``BWEQ_E``), the span of
+  ``BWEQ_E`` and ``COS_QUARTER``.
 
 ``make coeffs-check`` runs the script with ``--check``. It parses the committed
 ``rtl/mk_coeffs.vh`` and ``rtl/mk_cos_table.vh``, recomputes every frequency
 response on a grid of 801 frequencies (and 81 values of phi for the VDFs), and
-fails on any bound of section 4 or on a tap with more than four signed digits.
+fails on any bound of section 4, on a tap with more than four signed digits,
+or on an equalizer span other than the design's.
 
 2. Tables
 =========
@@ -57,9 +62,9 @@ The tables and their contents are listed below.
      - low-pass ``w[d]``, centre included
      - 372
    * - ``BWEQ_E``
-     - 33
+     - 33, ``d`` = -8 to 24
      - equalizer for ``F(e^jw, 0)``
-     - 128
+     - 131
    * - ``EST_B_C0`` .. ``EST_B_C3``
      - 65
      - fit of ``F(e^jw, 0) C_l(e^jw)`` for the bandwidth bank, ``C_0 = 1``
@@ -109,18 +114,19 @@ passband error ``|Q(e^jw) - 1|``.
 
 ``BWEQ_E`` fits ``1/F(e^jw, 0)`` over [0, 0.8 pi] by complex minimax, solved
 as a linear program on the projections of the error on 16 directions as in
-section 3.5. A guard band from 0.82 pi to pi carries weight 0.001 so that the
-taps stay bounded. The taps are quantized by the minimax form of section 3.6.
+section 3.5. Its 33 taps sit at ``d`` = -8 to 24 on ``X[n-d]``, because
+``1/F(e^jw, 0)`` holds the factor ``1 - exp(-pi) exp(-j16w)``, an echo 16
+samples late whose tail a centred window cannot hold. A guard band from
+0.82 pi to pi carries weight 1e-4 so that the taps stay bounded. The taps are
+quantized by the minimax form of section 3.6.
 
-A least-squares fit of the same grid is not used. It leaves its largest error
-(2.2e-3) at 0.8 pi, where the highest tone of the ten-tone input lies,
-four-digit quantization spreads a similar error over the band, and its gain
-above 0.8 pi raises the quantization noise of the samples. With that table
-the two-pass aGSI with tables loses 1.9 dB of SNDR in the bandwidth model
-(Merak-TIADC Convergence Study, section 10).
-
-The centred window cannot reach 1e-4, because ``1/F(e^jw, 0)`` holds an echo
-at 16 samples whose tail lies past tap 16.
+The quantized table meets 2.2e-4 with a white-noise gain of 1.43. A
+least-squares fit is not used. Four-digit quantization raises its error to
+5.5e-4, and its gain above 0.8 pi raises the quantization noise, with a
+white-noise gain of 1.66. The two-pass aGSI with tables then loses 0.6 dB of
+SNDR in the target 1 case of the bandwidth model. A centred minimax table
+over ``d`` = -16 to 16 meets only 1.3e-3 and loses 2.3 dB (Merak-TIADC
+Convergence Study, section 10).
 
 3.5 Estimator tables
 --------------------
@@ -195,8 +201,8 @@ taps.
      - 2.5e-3
      - 2.0e-3
    * - ``|E(w) F(w, 0) - 1|``
-     - 1.5e-3
-     - 1.3e-3
+     - 3.0e-4
+     - 2.2e-4
    * - ``|G_l(w) - F(w, 0) C_l(w)| / |F(w, 0)|``, reference band, ``l`` = 0 to 3
      - 1.0e-4
      - 2.4e-5
@@ -208,7 +214,8 @@ taps.
      - 2.1e-3
 
 The bandwidth bounds are what 33 taps can meet, not what a 12-bit converter
-would need. The equalizer error is a fixed response ripple common to all
+would need. The equalizer bound is set by four-digit quantization, because
+its design before quantization meets 1.1e-4. The equalizer error is a fixed response ripple common to all
 sub-ADCs, so it makes no interleave spur. The estimator tables enter only at
 the reference frequency, where a relative error in ``G_0`` shifts the
 estimated gain by about the same amount. The check evaluates the reference

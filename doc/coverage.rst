@@ -382,89 +382,104 @@ The exclusions in force are listed below.
 
    * - File
      - Position
-     - Points
      - Reason
    * - ``mk_bweq.v``
-     - ``function:acc_width``
-     - 5
+     - ``function:slot_tap``
+     - elaboration-time constant function
+   * - ``mk_bweq.v``
+     - ``function:slot_of``
+     - elaboration-time constant function
+   * - ``mk_bweq.v``
+     - ``function:slot_table``
+     - elaboration-time constant function
+   * - ``mk_bweq.v``
+     - ``function:impulse``
      - elaboration-time constant function
    * - ``mk_calsched.v``
      - ``function:start_entry``
-     - 2
      - elaboration-time constant function
    * - ``mk_gsi_agsi.v``
      - ``function:bit_length``
-     - 4
      - elaboration-time constant function
    * - ``mk_gsi_agsi.v``
      - ``function:tap_of``
-     - 1
      - elaboration-time constant function
    * - ``mk_gsi_agsi.v``
      - ``function:largest_tap``
-     - 6
      - elaboration-time constant function
    * - ``mk_gsi_agsi.v``
      - ``function:pair_possible``
-     - 7
      - elaboration-time constant function
    * - ``mk_gsi_agsi.v``
      - ``function:distance_rom``
-     - 2
+     - elaboration-time constant function
+   * - ``mk_gsi_agsi.v``
+     - ``function:sum_bound``
+     - elaboration-time constant function
+   * - ``mk_gsi_agsi.v``
+     - ``function:wide_bit_length``
+     - elaboration-time constant function
+   * - ``mk_guard_oob.v``
+     - ``function:high_tap``
      - elaboration-time constant function
    * - ``mk_gsi_csa.v``
      - ``function:rows_after``
-     - 4
      - elaboration-time constant function
    * - ``mk_gsi_csa.v``
      - ``function:level_count``
-     - 4
      - elaboration-time constant function
    * - ``mk_gsi_pass1.v``
      - ``function:bit_length``
-     - 4
      - elaboration-time constant function
    * - ``mk_gsi_stage.v``
      - ``function:bit_length``
-     - 4
      - elaboration-time constant function
    * - ``mk_gsi_tap_sum.v``
      - ``function:tap_of``
-     - 1
      - elaboration-time constant function
    * - ``mk_gsi_tap_sum.v``
-     - ``function:digit_of``
-     - 8
+     - ``function:digit_mask``
      - elaboration-time constant function
    * - ``mk_gsi_tap_sum.v``
-     - ``function:digit_count``
-     - 6
+     - ``function:bit_count``
      - elaboration-time constant function
    * - ``mk_gsi_tap_sum.v``
-     - ``function:max_digits``
-     - 4
+     - ``function:nth_bit``
+     - elaboration-time constant function
+   * - ``mk_gsi_tap_sum.v``
+     - ``function:distance_of``
+     - elaboration-time constant function
+   * - ``mk_gsi_tap_sum.v``
+     - ``function:shared_mask``
+     - elaboration-time constant function
+   * - ``mk_gsi_tap_sum.v``
+     - ``function:row_counts``
+     - elaboration-time constant function
+   * - ``mk_gsi_tap_sum.v``
+     - ``function:tap_rows``
+     - elaboration-time constant function
+   * - ``mk_gsi_tap_sum.v``
+     - ``function:row_bases``
+     - elaboration-time constant function
+   * - ``mk_gsi_tap_sum.v``
+     - ``function:max_tap_rows``
      - elaboration-time constant function
    * - ``mk_gsi_tap_sum.v``
      - ``function:tap_offset``
-     - 6
      - elaboration-time constant function
    * - ``mk_gsi_tap_sum.v``
      - ``function:offset_row``
-     - 4
      - elaboration-time constant function
    * - ``mk_gsi_tap_sum.v``
      - ``function:magnitude``
-     - 6
      - elaboration-time constant function
    * - ``mk_gsi_tap_sum.v``
      - ``function:bit_length``
-     - 4
      - elaboration-time constant function
    * - ``mk_recip.v``
      - ``function:seed_table``
-     - 2
      - elaboration-time constant function
-   * - ``mk_bweq.v``
-     - ``/if \(group < GROUPS\)/@else``
-     - 1
-     - 33 taps fill 9 groups in 3 parts exactly, so group < GROUPS always holds
+   * - ``mk_farrow_est.v``
+     - ``/if \(sum\[ACC_W-1:GE_W\+18\] ==/@else``
+     - sum |C_l| is at most 7.62 for every committed table, so |GR_l| and |GI_l| stay below 2^21 and the 22-bit saturation never acts
+

@@ -294,11 +294,44 @@ about eleven clocks of arithmetic inside ``LAT_STAGE``.
 
 In the bandwidth model (``TAG_MODEL`` = 1)::
 
-   out[n] = sat16(rnd(sum_{d=-16..16} BWEQ_E[d] * X[n-d], 21))
+   out[n] = sat16(rnd(sum_{d=-8..24} BWEQ_E[d] * X[n-d], 21))
 
-and ``TAG_WINV`` is set when block ``b-1`` or ``b+1`` is invalid. In the timing
-model ``out[n] = sat16(rnd(x[n], 1))``. A clamp sets ``TAG_CLIP``. The latency
-is ``LAT_BWEQ``.
+where ``X`` is the stage 6 output with the samples of invalid blocks taken as
+zero. The taps reach from block ``b-2`` to block ``b+1``, and ``TAG_WINV`` is
+set when block ``b-2``, ``b-1`` or ``b+1`` is invalid. In the timing model
+``out[n] = sat16(rnd(x[n], 1))``. A clamp sets ``TAG_CLIP`` of a valid block.
+The latency is ``LAT_BWEQ`` in both models.
+
+Each lane is one ``mk_gsi_tap_sum`` tree. Every tap is split into its
+non-adjacent-form digits, each digit adds a shifted copy of its sample as a
+carry-save row, and one constant row holds the sign offsets and the rounding
+half. The timing model uses the same tree with a unit impulse of weight
+``2^20`` at ``d = 0`` as its table, and the model bit selects the digit rows
+where the two tables differ. The tree ignores the centre of its window, so it
+is centred on ``X[n-8]`` and the tap ``d = 8`` takes its spare slot.
+
+The table gives what the registers hold for block ``b`` in each clock after
+it is presented at the input.
+
+.. list-table:: mk_bweq pipeline
+   :header-rows: 1
+
+   * - Clock
+     - Registers hold
+   * - 1
+     - block ``b`` in the input register, which makes up the latency to
+       ``LAT_BWEQ``
+   * - 2
+     - block ``b`` in the window register
+   * - 3
+     - block ``b+1`` in the window register and the tag of block ``b``, and
+       the trees read blocks ``b-2`` to ``b+1``
+   * - 4
+     - carry-save sum and carry of each lane
+   * - 5
+     - rounded and saturated samples with their clamp bits
+   * - 6
+     - output samples, with the clipped flags of a valid block in its tag
 
 4.6 mk_axis_out
 ---------------
@@ -496,9 +529,10 @@ The ports of the signal-path units are listed below.
      - ``m_axis_tvalid``, ``m_axis_tdata`` 256, ``m_axis_tuser`` 40,
        ``fifo_level`` 7, ``overflow_inc`` 7 (beats discarded this cycle)
 
-mk_top merges the guard event flags of a block into its tag at the output of
-stage 1. The guard presents them on ``guard_evt`` exactly ``GUARD_EVT_LAT``
-cycles after the block left mk_ingest.
+mk_guard adds the guard event flags of a block to its tag on the way from
+stage 1 to stage 2 (``s_x_tag`` to ``m_x_tag``), exactly ``GUARD_EVT_LAT``
+cycles after the block left mk_ingest, and the out-of-band flag to the tag on
+the way from mk_bweq to mk_axis_out (``s_out_tag`` to ``m_out_tag``).
 
 6.2 Calibration units
 ---------------------
@@ -537,6 +571,18 @@ under the name ``cfg_<field>`` (for example ``cfg_mu`` is
      - in
      - 288, 44
      - stage 6 output for the out-of-band monitor
+   * - ``s_x_tag``, ``s_out_tag``
+     - in
+     - 44 each
+     - tags of stage 1 and of mk_bweq
+   * - ``m_x_tag``, ``m_out_tag``
+     - out
+     - 44 each
+     - the same tags with the guard flags, to stage 2 and mk_axis_out
+   * - ``mu_scaled``
+     - out
+     - 18
+     - ``cfg_mu >> gd_mu_shift``, the step that mk_farrow_est takes as ``cfg_mu``
    * - ``est_load``, ``est_load_alpha``, ``est_load_beta``, ``est_load_phi``
      - in
      - 1, 16x24 each
@@ -574,7 +620,7 @@ under the name ``cfg_<field>`` (for example ``cfg_mu`` is
    * - ``gd_oob``
      - out
      - 1
-     - out-of-band flag, joined to the tag after mk_bweq
+     - out-of-band flag, to mk_regs
    * - ``inc_acquire``
      - out
      - 1
@@ -676,5 +722,7 @@ mode. The table gives the budgets in clocks.
 word with 20 fraction bits, and tap ``d`` of a table of half-length ``H`` sits
 at bits ``(d+H)*24 +: 24`` of a flat vector. The tables are ``VDF_T_C1..3``
 and ``VDF_B_C1..3`` (33 taps), ``LPF_Q`` and ``LPF_W`` (103 taps, ``LPF_Q[0]
-= 0``), ``BWEQ_E`` (33 taps) and ``EST_B_C0..3`` (65 taps). The design and its
-error bounds are described in Merak-TIADC Coefficient Design.
+= 0``), ``BWEQ_E`` (33 taps) and ``EST_B_C0..3`` (65 taps). ``BWEQ_E`` is not
+centred. It holds ``d`` = ``BWEQ_E_FIRST`` to ``BWEQ_E_LAST`` (-8 to 24), with
+tap ``d`` at bits ``(d+8)*24 +: 24``. The design and its error bounds are
+described in Merak-TIADC Coefficient Design.

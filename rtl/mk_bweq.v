@@ -14,38 +14,31 @@ module mk_bweq (
   `include "mk_defs.vh"
   `include "mk_coeffs.vh"
 
-  localparam integer WIN_LEN = 3 * LANES;
+  localparam integer BLOCK_W = LANES * X_W;
+  localparam integer WINDOW_BLOCKS = 4;
+  localparam integer ROUND_SHIFT = COEF_FRAC + X_FRAC - OUT_FRAC;
 
-  // Accumulator width from the tap table. The largest sum of products plus
-  // the rounding constant fits, with one spare bit.
-  function integer acc_width;
-    input integer taps;
-    integer d, total, bits;
-    reg signed [31:0] tap;
-    begin
-      total = 0;
-      for (d = 0; d < taps; d = d + 1) begin
-        tap   = {{(32 - COEF_W) {BWEQ_E[d*COEF_W+COEF_W-1]}}, BWEQ_E[d*COEF_W+:COEF_W]};
-        total = total + ((tap < 0) ? -tap : tap);
-      end
-      bits = 0;
-      for (d = 0; d < 31; d = d + 1) begin
-        if ((1 << d) <= total) bits = d + 1;
-      end
-      acc_width = bits + X_W + 1;
-    end
-  endfunction
+  // Taps d = BWEQ_E_FIRST .. BWEQ_E_LAST on X[n-d]. The window reaches from
+  // block b-2 to block b+1, so block b waits one clock for its lookahead.
+  // Samples are numbered from lane 0 of block b-2.
+  localparam integer EQ_FIRST = BWEQ_E_FIRST;
+  localparam integer EQ_LAST = BWEQ_E_LAST;
+  localparam integer EQ_TAP_COUNT = EQ_LAST - EQ_FIRST + 1;
+  localparam integer WINDOW_LOW = 2 * LANES - EQ_LAST;
+  localparam integer WINDOW_HIGH = 3 * LANES - 1 - EQ_FIRST;
+  localparam integer WINDOW_W = (WINDOW_HIGH - WINDOW_LOW + 1) * X_W;
+  localparam integer HELD_W = (WINDOW_BLOCKS * LANES - WINDOW_LOW) * X_W;
+  localparam integer WORK_LAT = 5;
+  localparam integer PAD = LAT_BWEQ - WORK_LAT;
 
-  localparam integer ACC_W = acc_width(EQ_TAPS);
-  localparam integer GROUP_TAPS = 4;
-  localparam integer GROUPS = (EQ_TAPS + GROUP_TAPS - 1) / GROUP_TAPS;
-  localparam integer PARTS = 3;
-  localparam integer GROUPS_PER_PART = (GROUPS + PARTS - 1) / PARTS;
-  localparam integer OUT_SHIFT = COEF_FRAC + X_FRAC - OUT_FRAC;
-  localparam integer ROUND_W = ACC_W - OUT_SHIFT;
-  localparam signed [ACC_W-1:0] ROUND_HALF = 1 <<< (OUT_SHIFT - 1);
-  localparam signed [ROUND_W-1:0] OUT_MAX = (1 <<< (OUT_W - 1)) - 1;
-  localparam signed [ROUND_W-1:0] OUT_MIN = -(1 <<< (OUT_W - 1));
+  // mk_gsi_tap_sum leaves out the centre of its window, so the window is
+  // centred on X[n-CENTRE] and the tap at d = CENTRE takes the spare slot at
+  // distance SLOT_HALF. The slot at -SLOT_HALF stays empty.
+  localparam integer CENTRE = EQ_FIRST + (EQ_LAST - EQ_FIRST) / 2;
+  localparam integer SLOT_HALF = EQ_LAST - CENTRE + 1;
+  localparam integer SLOTS = 2 * SLOT_HALF;
+  localparam integer SLOT_TABLE_W = (2 * SLOT_HALF + 1) * COEF_W;
+  localparam integer NO_TAP = EQ_FIRST - 1;
 
   input wire clk;
   input wire rst_n;
@@ -55,223 +48,220 @@ module mk_bweq (
   output wire [TAG_W-1:0] m_out_tag;
 
   // ---------------------------------------------------------------------------
+  // Slot tables
+  // ---------------------------------------------------------------------------
+  // Tap d fed to slot s of the tree, or NO_TAP
+  function integer slot_tap;
+    input integer slot;
+    begin
+      if (slot == SLOT_HALF) slot_tap = CENTRE;
+      else if (slot == -SLOT_HALF || slot == 0) slot_tap = NO_TAP;
+      else slot_tap = CENTRE + slot;
+    end
+  endfunction
+
+  // Slot distance of tap-sum sample j
+  function integer slot_of;
+    input integer sample_index;
+    begin
+      slot_of = (sample_index < SLOT_HALF) ? SLOT_HALF - sample_index :
+          SLOT_HALF - sample_index - 1;
+    end
+  endfunction
+
+  function [SLOT_TABLE_W-1:0] slot_table;
+    input [EQ_TAP_COUNT*COEF_W-1:0] taps;
+    integer slot, d;
+    begin
+      slot_table = {SLOT_TABLE_W{1'b0}};
+      for (slot = -SLOT_HALF; slot <= SLOT_HALF; slot = slot + 1) begin
+        d = slot_tap(slot);
+        if (d != NO_TAP) begin
+          slot_table[(slot+SLOT_HALF)*COEF_W+:COEF_W] = taps[(d-EQ_FIRST)*COEF_W+:COEF_W];
+        end
+      end
+    end
+  endfunction
+
+  function [EQ_TAP_COUNT*COEF_W-1:0] impulse;
+    input integer d;
+    begin
+      impulse = {EQ_TAP_COUNT * COEF_W{1'b0}};
+      impulse[(d-EQ_FIRST)*COEF_W+:COEF_W] = 1 << COEF_FRAC;
+    end
+  endfunction
+
+  // In the timing model the taps are a unit impulse of weight 2^COEF_FRAC,
+  // so the common rounding yields rnd(x, 1).
+  localparam [SLOT_TABLE_W-1:0] TIMING_SLOTS = slot_table(impulse(0));
+  localparam [SLOT_TABLE_W-1:0] BAND_SLOTS = slot_table(BWEQ_E);
+
+  // A window that does not end in blocks b-2 and b+1, or a latency below
+  // the work, names a module that does not exist, so such a configuration
+  // stops at elaboration.
+  generate
+    if (EQ_FIRST < -LANES || EQ_FIRST > 0 || EQ_LAST <= LANES || EQ_LAST > 2 * LANES || PAD < 0)
+    begin : g_reach_check
+      mk_bweq_reach_exceeds_window reach_check_i ();
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Input delay
+  // ---------------------------------------------------------------------------
+  wire [BLOCK_W-1:0] x_in;
+  wire [  TAG_W-1:0] tag_in;
+
+  generate
+    if (PAD > 0) begin : g_pad
+      reg [PAD*BLOCK_W-1:0] x_pad_reg;
+      reg [  PAD*TAG_W-1:0] tag_pad_reg;
+
+      if (PAD > 1) begin : g_long
+        always @(posedge clk) begin
+          x_pad_reg <= {x_pad_reg[(PAD-1)*BLOCK_W-1:0], s_x_data};
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) tag_pad_reg <= {PAD * TAG_W{1'b0}};
+          else tag_pad_reg <= {tag_pad_reg[(PAD-1)*TAG_W-1:0], s_x_tag};
+        end
+      end else begin : g_short
+        always @(posedge clk) begin
+          x_pad_reg <= s_x_data;
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) tag_pad_reg <= {TAG_W{1'b0}};
+          else tag_pad_reg <= s_x_tag;
+        end
+      end
+
+      assign x_in   = x_pad_reg[(PAD-1)*BLOCK_W+:BLOCK_W];
+      assign tag_in = tag_pad_reg[(PAD-1)*TAG_W+:TAG_W];
+    end else begin : g_direct
+      assign x_in   = s_x_data;
+      assign tag_in = s_x_tag;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // Block window
   // ---------------------------------------------------------------------------
-  // Data registers are not reset, so every tap is masked by its block valid.
-  reg [LANES*X_W-1:0] cur_data_reg;
-  reg [LANES*X_W-1:0] prev_data_reg;
-  reg [    TAG_W-1:0] cur_tag_reg;
-  reg                 prev_valid_reg;
+  // Samples WINDOW_LOW to the last lane of block b+1, lowest first. Data
+  // registers are not reset, so every sample is masked by its block valid.
+  reg  [       HELD_W-1:0] held_reg;
+  reg  [WINDOW_BLOCKS-1:0] valid_reg;
+  reg  [        TAG_W-1:0] ahead_tag_reg;
+  reg  [        TAG_W-1:0] cur_tag_reg;
+  wire [     WINDOW_W-1:0] window;
 
   always @(posedge clk) begin
-    cur_data_reg  <= s_x_data;
-    prev_data_reg <= cur_data_reg;
+    held_reg <= {x_in, held_reg[HELD_W-1:BLOCK_W]};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cur_tag_reg    <= {TAG_W{1'b0}};
-      prev_valid_reg <= 1'b0;
+      valid_reg     <= {WINDOW_BLOCKS{1'b0}};
+      ahead_tag_reg <= {TAG_W{1'b0}};
+      cur_tag_reg   <= {TAG_W{1'b0}};
     end else begin
-      cur_tag_reg    <= s_x_tag;
-      prev_valid_reg <= cur_tag_reg[TAG_VALID];
+      valid_reg     <= {tag_in[TAG_VALID], valid_reg[WINDOW_BLOCKS-1:1]};
+      ahead_tag_reg <= tag_in;
+      cur_tag_reg   <= ahead_tag_reg;
     end
   end
 
-  wire next_valid = s_x_tag[TAG_VALID];
-  wire cur_valid = cur_tag_reg[TAG_VALID];
-  wire cur_model = cur_tag_reg[TAG_MODEL];
-  wire [WIN_LEN*X_W-1:0] window = {
-    next_valid ? s_x_data : {LANES * X_W{1'b0}},
-    cur_valid ? cur_data_reg : {LANES * X_W{1'b0}},
-    prev_valid_reg ? prev_data_reg : {LANES * X_W{1'b0}}
-  };
-
-  // ---------------------------------------------------------------------------
-  // Stage A: tap groups
-  // ---------------------------------------------------------------------------
-  // In the timing model the taps become a unit impulse of weight 2^20, so the
-  // common rounding below yields rnd(x, 1).
-  reg [LANES*GROUPS*ACC_W-1:0] group_reg;
-  reg [TAG_W-1:0] tag_a_reg;
-
-  genvar lane;
+  genvar i;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_tap
-      reg signed [GROUPS*ACC_W-1:0] group_sum;
-      reg signed [       ACC_W-1:0] acc;
-      reg signed [         X_W-1:0] sample;
-      reg signed [      COEF_W-1:0] coef;
-      integer group, tap, d;
-
-      always @(*) begin
-        for (group = 0; group < GROUPS; group = group + 1) begin
-          acc = {ACC_W{1'b0}};
-          for (tap = 0; tap < GROUP_TAPS; tap = tap + 1) begin
-            d = group * GROUP_TAPS + tap - EQ_HALF;
-            if (d <= EQ_HALF) begin
-              sample = window[(LANES+lane-d)*X_W+:X_W];
-              coef   = BWEQ_E[(d+EQ_HALF)*COEF_W+:COEF_W];
-              if (cur_model) begin
-                acc = acc + sample * coef;
-              end else if (d == 0) begin
-                acc = acc + ($signed({{(ACC_W - X_W) {sample[X_W-1]}}, sample}) <<< COEF_FRAC);
-              end
-            end
-          end
-          group_sum[group*ACC_W+:ACC_W] = acc;
-        end
-      end
-
-      always @(posedge clk) begin
-        group_reg[lane*GROUPS*ACC_W+:GROUPS*ACC_W] <= group_sum;
-      end
+    for (i = WINDOW_LOW; i <= WINDOW_HIGH; i = i + 1) begin : g_mask
+      assign window[(i-WINDOW_LOW)*X_W+:X_W] =
+          valid_reg[i/LANES] ? held_reg[(i-WINDOW_LOW)*X_W+:X_W] : {X_W{1'b0}};
     end
   endgenerate
 
-  wire winv_next = cur_tag_reg[TAG_WINV] | (cur_model & ~(prev_valid_reg & next_valid));
+  wire                   cur_model = cur_tag_reg[TAG_MODEL];
+  wire                   window_valid = valid_reg[0] & valid_reg[1] & valid_reg[3];
+
+  // ---------------------------------------------------------------------------
+  // Lane filters, two clocks
+  // ---------------------------------------------------------------------------
+  wire [LANES*OUT_W-1:0] value;
+  wire [      LANES-1:0] clip;
+
+  genvar lane;
+  genvar j;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [SLOTS*X_W-1:0] samples;
+
+      for (j = 0; j < SLOTS; j = j + 1) begin : g_slot
+        localparam integer D = slot_tap(slot_of(j));
+
+        if (D == NO_TAP) begin : g_empty
+          assign samples[j*X_W+:X_W] = {X_W{1'b0}};
+        end else begin : g_tap
+          assign samples[j*X_W+:X_W] = window[(2*LANES+lane-D-WINDOW_LOW)*X_W+:X_W];
+        end
+      end
+
+      mk_gsi_tap_sum #(
+          .HALF       (SLOT_HALF),
+          .TABLE_HALF (SLOT_HALF),
+          .TAP_W      (COEF_W),
+          .SAMPLE_W   (X_W),
+          .OUT_W      (OUT_W),
+          .ROUND_SHIFT(ROUND_SHIFT),
+          .TAPS_0     (TIMING_SLOTS),
+          .TAPS_1     (BAND_SLOTS)
+      ) filter_i (
+          .clk      (clk),
+          .s_samples(samples),
+          .s_table  (cur_model),
+          .m_value  (value[lane*OUT_W+:OUT_W]),
+          .m_clip   (clip[lane])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Tags alongside the filters
+  // ---------------------------------------------------------------------------
+  reg [TAG_W-1:0] tag_a_reg;
+  reg [TAG_W-1:0] tag_b_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tag_a_reg <= {TAG_W{1'b0}};
-    end else begin
-      tag_a_reg           <= cur_tag_reg;
-      tag_a_reg[TAG_WINV] <= winv_next;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage B: partial sums
-  // ---------------------------------------------------------------------------
-  reg [LANES*PARTS*ACC_W-1:0] part_reg;
-  reg [            TAG_W-1:0] tag_b_reg;
-
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_part
-      reg signed [PARTS*ACC_W-1:0] part_sum;
-      reg signed [      ACC_W-1:0] acc;
-      integer part, group;
-
-      always @(*) begin
-        for (part = 0; part < PARTS; part = part + 1) begin
-          acc = {ACC_W{1'b0}};
-          for (
-              group = part * GROUPS_PER_PART;
-              group < (part + 1) * GROUPS_PER_PART;
-              group = group + 1
-          ) begin
-            if (group < GROUPS) begin
-              acc = acc + $signed(group_reg[(lane*GROUPS+group)*ACC_W+:ACC_W]);
-            end
-          end
-          part_sum[part*ACC_W+:ACC_W] = acc;
-        end
-      end
-
-      always @(posedge clk) begin
-        part_reg[lane*PARTS*ACC_W+:PARTS*ACC_W] <= part_sum;
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
       tag_b_reg <= {TAG_W{1'b0}};
     end else begin
-      tag_b_reg <= tag_a_reg;
+      tag_a_reg           <= cur_tag_reg;
+      tag_a_reg[TAG_WINV] <= cur_tag_reg[TAG_WINV] | (cur_model & ~window_valid);
+      tag_b_reg           <= tag_a_reg;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage C: total with rounding constant
-  // ---------------------------------------------------------------------------
-  reg [LANES*ACC_W-1:0] total_reg;
-  reg [      TAG_W-1:0] tag_c_reg;
-
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_total
-      reg signed [ACC_W-1:0] acc;
-      integer part;
-
-      always @(*) begin
-        acc = ROUND_HALF;
-        for (part = 0; part < PARTS; part = part + 1) begin
-          acc = acc + $signed(part_reg[(lane*PARTS+part)*ACC_W+:ACC_W]);
-        end
-      end
-
-      always @(posedge clk) begin
-        total_reg[lane*ACC_W+:ACC_W] <= acc;
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tag_c_reg <= {TAG_W{1'b0}};
-    end else begin
-      tag_c_reg <= tag_b_reg;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage D: shift and saturate
-  // ---------------------------------------------------------------------------
-  reg  [LANES*OUT_W-1:0] sat_reg;
-  reg  [      TAG_W-1:0] tag_d_reg;
-  wire [      LANES-1:0] clip_next;
-
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sat
-      // The rounding constant is already in the total, so the low bits drop.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [  ACC_W-1:0] total = total_reg[lane*ACC_W+:ACC_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [ROUND_W-1:0] rounded = total[ACC_W-1:OUT_SHIFT];
-      wire                      high = rounded > OUT_MAX;
-      wire                      low = rounded < OUT_MIN;
-
-      assign clip_next[lane] = tag_c_reg[TAG_VALID] & (high | low);
-
-      always @(posedge clk) begin
-        if (high) begin
-          sat_reg[lane*OUT_W+:OUT_W] <= OUT_MAX[OUT_W-1:0];
-        end else if (low) begin
-          sat_reg[lane*OUT_W+:OUT_W] <= OUT_MIN[OUT_W-1:0];
-        end else begin
-          sat_reg[lane*OUT_W+:OUT_W] <= rounded[OUT_W-1:0];
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tag_d_reg <= {TAG_W{1'b0}};
-    end else begin
-      tag_d_reg <= tag_c_reg | {clip_next, {TAG_CLIP_LSB{1'b0}}};
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage E: output register
+  // Output register
   // ---------------------------------------------------------------------------
   reg [LANES*OUT_W-1:0] out_reg;
-  reg [      TAG_W-1:0] tag_e_reg;
+  reg [      TAG_W-1:0] out_tag_reg;
 
   always @(posedge clk) begin
-    out_reg <= sat_reg;
+    out_reg <= value;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tag_e_reg <= {TAG_W{1'b0}};
+      out_tag_reg <= {TAG_W{1'b0}};
     end else begin
-      tag_e_reg <= tag_d_reg;
+      out_tag_reg <= tag_b_reg;
+      out_tag_reg[TAG_CLIP_LSB+:LANES] <=
+          tag_b_reg[TAG_CLIP_LSB+:LANES] | (clip & {LANES{tag_b_reg[TAG_VALID]}});
     end
   end
 
   assign m_out_data = out_reg;
-  assign m_out_tag  = tag_e_reg;
+  assign m_out_tag  = out_tag_reg;
 
 endmodule

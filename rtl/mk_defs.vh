@@ -53,8 +53,6 @@ localparam integer VDF_HALF       = 16;   // 33 taps, d = -16..16
 localparam integer VDF_TAPS       = 2 * VDF_HALF + 1;
 localparam integer LPF_HALF       = 51;   // 103 taps, d = -51..51
 localparam integer LPF_TAPS       = 2 * LPF_HALF + 1;
-localparam integer EQ_HALF        = 16;   // 33 taps
-localparam integer EQ_TAPS        = 2 * EQ_HALF + 1;
 
 // -----------------------------------------------------------------------------
 // NCO and reference

@@ -15,11 +15,11 @@ module mk_gsi_csa #(
   // Tree shape
   // ---------------------------------------------------------------------------
   function integer rows_after;
-    input integer rows;
+    input integer count;
     input integer levels;
     integer step;
     begin
-      rows_after = rows;
+      rows_after = count;
       for (step = 0; step < levels; step = step + 1) begin
         if (rows_after > 2) rows_after = 2 * (rows_after / 3) + rows_after % 3;
       end
@@ -27,12 +27,12 @@ module mk_gsi_csa #(
   endfunction
 
   function integer level_count;
-    input integer rows;
+    input integer count;
     integer step;
     begin
       level_count = 0;
       for (step = 0; step < 64; step = step + 1) begin
-        if (rows_after(rows, step) > 2) level_count = step + 1;
+        if (rows_after(count, step) > 2) level_count = step + 1;
       end
     end
   endfunction

@@ -285,9 +285,12 @@ module mk_gsi_tap_sum #(
       wire [SAMPLE_W-1:0] sample = s_samples[j*SAMPLE_W+:SAMPLE_W];
 
       // A positive digit adds the sample with its sign bit flipped, a negative
-      // digit adds it with every other bit flipped.
+      // digit adds it with every other bit flipped. A slot whose taps are zero
+      // in both tables uses neither.
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [SAMPLE_W-1:0] plus = {~sample[SAMPLE_W-1], sample[SAMPLE_W-2:0]};
       wire [SAMPLE_W-1:0] minus = {sample[SAMPLE_W-1], ~sample[SAMPLE_W-2:0]};
+      /* verilator lint_on UNUSEDSIGNAL */
 
       for (index = 0; index < DIGITS; index = index + 1) begin : g_digit
         if (index < SHARED_ROWS) begin : g_shared

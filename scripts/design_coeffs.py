@@ -31,7 +31,8 @@ COEF_FRAC = 20
 MAX_DIGITS = 4
 VDF_HALF = 16
 LPF_HALF = 51
-EQ_HALF = 16
+EQ_FIRST = -8
+EQ_LAST = 24
 EST_HALF = 32
 M_CHANNELS = 16
 EPS = 0.8
@@ -39,8 +40,10 @@ STOP = 0.9
 PHI_MAX = 0.1
 COS_AMP = 131071
 
-# Low-pass stopband weight, chosen with the convergence study
+# Low-pass stopband weight and equalizer guard-band weight, chosen with the
+# convergence study
 LPF_STOP_WEIGHT = 0.1
+EQ_GUARD_WEIGHT = 1e-4
 
 # -----------------------------------------------------------------------------
 # Error bounds checked on the committed tables
@@ -49,16 +52,17 @@ LPF_STOP_WEIGHT = 0.1
 # the VDFs. The timing bank holds 1e-4 (-80 dB, under half an LSB of a 12-bit
 # full-scale sine). Four signed digits limit LPF_Q to about 1e-3, which costs
 # under 0.5 dB of SNDR with 12-bit samples (doc/convergence.rst). The bandwidth
-# tables cannot reach 1e-4 with 33 taps because the model has an echo at 32
-# samples, so their bounds are what the design meets. The estimator errors are
-# relative to |F(w,0)|, and est_ref covers the reference band only.
+# VDF cannot reach 1e-4 with 33 taps because the model has an echo at 32
+# samples, and the equalizer is held near 2e-4 by four-digit taps, so their
+# bounds are what the design meets. The estimator errors are relative to
+# |F(w,0)|, and est_ref covers the reference band only.
 BOUNDS = {
     "vdf_t": 1.0e-4,     # |H_T(w,phi) - exp(-jw phi)|
     "vdf_b": 1.2e-3,     # |H_B(w,phi) - F(w,phi)/F(w,0)|
     "lpf_q": 1.0e-3,     # |Q(w) - 1|, rebuild error of a reserved sample
     "lpf_w": 3.0e-4,     # |W(w) - 1|
     "lpf_stop": 2.5e-3,  # |W(w)| for 0.9pi <= |w| <= pi
-    "bweq": 1.5e-3,      # |E(w) F(w,0) - 1|
+    "bweq": 3.0e-4,      # |E(w) F(w,0) - 1|
     "est_ref": 1.0e-4,   # |G_l(w) - F(w,0) C_l(w)| / |F(w,0)|, l = 0..3
     "est_c0": 2.5e-4,    # the same over |w| <= 0.8pi, l = 0
     "est_cl": 2.5e-3,    # the same over |w| <= 0.8pi, l = 1..3
@@ -80,11 +84,22 @@ def timing_response(w, phi):
     return np.exp(-1j * w * phi)
 
 
-def response(taps, w):
-    """Frequency response of taps indexed d = -H..H."""
-    half = (len(taps) - 1) // 2
-    d = np.arange(-half, half + 1)
+def response(taps, w, first=None):
+    """Frequency response of taps indexed d = -H..H, or d = first.. when given."""
+    if first is None:
+        first = -((len(taps) - 1) // 2)
+    d = np.arange(first, first + len(taps))
     return np.exp(-1j * np.outer(w, d)) @ np.asarray(taps, dtype=float)
+
+
+def centred(taps, first):
+    """Taps over d = first.. padded with zeros to a centred table."""
+    taps = np.asarray(taps)
+    last = first + len(taps) - 1
+    half = max(-first, last)
+    out = np.zeros(2 * half + 1, dtype=taps.dtype)
+    out[first + half:last + half + 1] = taps
+    return out
 
 
 def vdf_response(subfilters, w, phi):
@@ -308,23 +323,29 @@ def design_lpf(levels, quantized, stop_weight=LPF_STOP_WEIGHT):
 # -----------------------------------------------------------------------------
 # Equalizer
 # -----------------------------------------------------------------------------
-FIR_GUARD_WEIGHT = 1e-3
 VDF_B_GUARD_WEIGHT = 1e-2
 
 
-def fir_system(target, half):
-    w, weight = band_grid(401, 50, FIR_GUARD_WEIGHT)
-    d = np.arange(-half, half + 1)
+def fir_system(target, first, last, guard_weight=EQ_GUARD_WEIGHT):
+    """Weighted rows of an FIR over d = first..last against target(w)."""
+    w, weight = band_grid(401, 50, guard_weight)
+    d = np.arange(first, last + 1)
     return weight[:, None] * np.exp(-1j * np.outer(w, d)), weight * target(w)
 
 
-def design_bweq(levels, quantized):
-    """Complex minimax fit of 1/F(w,0), solved on its projections.
+def equalizer_target(w):
+    return 1.0 / bandwidth_response(w, 0.0)
 
-    A least-squares fit peaks at 0.8pi and loses a further 2 dB of SNDR to
-    four-digit quantization, so the equalizer is fitted and quantized minimax.
+
+def design_bweq(levels, quantized):
+    """Complex minimax fit of 1/F(w,0) over d = EQ_FIRST..EQ_LAST.
+
+    1/F(w,0) holds an echo 16 samples late, so the window reaches further
+    back than ahead. A least-squares fit peaks at 0.8pi and loses a further
+    2 dB of SNDR to four-digit quantization, so the equalizer is fitted and
+    quantized minimax, on the projections of the complex error.
     """
-    matrix, target = fir_system(lambda w: 1.0 / bandwidth_response(w, 0.0), EQ_HALF)
+    matrix, target = fir_system(equalizer_target, EQ_FIRST, EQ_LAST)
     rows, values = projections(matrix, target)
     return fit(levels, rows, values, "minimax", quantized)
 
@@ -528,6 +549,12 @@ def write_vh(tables, path):
             lines.append("  " + ", ".join(words[i:i + 6]) + tail)
         lines.append("};")
         lines.append("")
+        if name == "BWEQ_E":
+            lines.append("// BWEQ_E is not centred: its tap d sits at bits "
+                         "[(d-BWEQ_E_FIRST)*COEF_W +: COEF_W].")
+            lines.append("localparam integer BWEQ_E_FIRST = %d;" % EQ_FIRST)
+            lines.append("localparam integer BWEQ_E_LAST = %d;" % EQ_LAST)
+            lines.append("")
     for name in SOPOT_TABLES:
         count = sum(csd_digits(v) for v in tables[name])
         lines.append("localparam integer %-18s = %d;" % (name + "_DIGITS", count))
@@ -564,6 +591,8 @@ def write_py(tables, path):
              "",
              "COEF_W = %d" % COEF_W,
              "COEF_FRAC = %d" % COEF_FRAC,
+             "BWEQ_E_FIRST = %d" % EQ_FIRST,
+             "BWEQ_E_LAST = %d" % EQ_LAST,
              ""]
     for name in TABLE_ORDER + ["COS_QUARTER"]:
         values = tables[name] if name != "COS_QUARTER" else cos_quarter()
@@ -580,9 +609,21 @@ def write_py(tables, path):
 # Parsing and checks
 # -----------------------------------------------------------------------------
 def parse_vh(path):
-    """Integer tap lists from a generated mk_coeffs.vh, index d + H."""
+    """Integer tap lists from a generated mk_coeffs.vh, index d + H.
+
+    BWEQ_E is indexed d - BWEQ_E_FIRST instead, and its first and last tap
+    positions are returned under the keys BWEQ_E_FIRST and BWEQ_E_LAST.
+    """
     text = open(path).read()
     tables = {}
+    first = re.search(r"localparam\s+integer\s+BWEQ_E_FIRST\s*=\s*(-?\d+)\s*;", text)
+    if not first:
+        raise ValueError("BWEQ_E_FIRST is missing")
+    tables["BWEQ_E_FIRST"] = int(first.group(1))
+    last = re.search(r"localparam\s+integer\s+BWEQ_E_LAST\s*=\s*(-?\d+)\s*;", text)
+    if not last:
+        raise ValueError("BWEQ_E_LAST is missing")
+    tables["BWEQ_E_LAST"] = int(last.group(1))
     pattern = re.compile(r"localparam\s+\[(\d+)\*COEF_W-1:0\]\s+(\w+)\s*=\s*\{([^}]*)\};")
     for count, name, body in pattern.findall(text):
         words = [w.strip() for w in body.split(",") if w.strip()]
@@ -622,7 +663,7 @@ def estimator_errors(f, w):
 def measure(tables):
     """Worst-case response errors of integer tables, keyed as BOUNDS."""
     s = float(1 << COEF_FRAC)
-    f = {k: np.array(v, dtype=float) / s for k, v in tables.items()}
+    f = {k: np.array(v, dtype=float) / s for k, v in tables.items() if k in TABLE_ORDER}
     w = np.linspace(0.0, EPS * np.pi, 801)
     phi = np.linspace(-PHI_MAX, PHI_MAX, 81)
     ws = np.linspace(STOP * np.pi, np.pi, 201)
@@ -637,7 +678,7 @@ def measure(tables):
         "lpf_q": np.max(np.abs(response(f["LPF_Q"], w) - 1.0)),
         "lpf_w": np.max(np.abs(response(f["LPF_W"], w) - 1.0)),
         "lpf_stop": np.max(np.abs(response(f["LPF_W"], ws))),
-        "bweq": np.max(np.abs(response(f["BWEQ_E"], w) * f_nom - 1.0)),
+        "bweq": np.max(np.abs(response(f["BWEQ_E"], w, tables["BWEQ_E_FIRST"]) * f_nom - 1.0)),
         "est_ref": max(estimator_errors(f, w_ref)),
         "est_c0": estimator_errors(f, w)[0],
         "est_cl": max(estimator_errors(f, w)[1:]),
@@ -653,6 +694,10 @@ def check_tables(tables, cos_values):
             failures.append("%s: a tap has %d signed digits" % (name, worst))
     if tables["LPF_Q"][LPF_HALF] != 0:
         failures.append("LPF_Q centre tap is not zero")
+    span = (tables["BWEQ_E_FIRST"], tables["BWEQ_E_LAST"])
+    if span != (EQ_FIRST, EQ_LAST) or len(tables["BWEQ_E"]) != EQ_LAST - EQ_FIRST + 1:
+        failures.append("BWEQ_E holds %d taps from d = %d to %d, not d = %d to %d"
+                        % ((len(tables["BWEQ_E"]),) + span + (EQ_FIRST, EQ_LAST)))
     errors = measure(tables)
     for key, bound in BOUNDS.items():
         if not errors[key] <= bound:

@@ -42,14 +42,19 @@ PAPER_PHI = np.tile([0.01, -0.05, 0.04, -0.03], 4)
 # Filters
 # -----------------------------------------------------------------------------
 class Filters:
-    """Fixed filter taps as floats, index d + half."""
+    """Fixed filter taps as floats, index d + half.
+
+    The equalizer table spans d = BWEQ_E_FIRST..BWEQ_E_LAST and is padded
+    with zeros to a centred filter.
+    """
 
     def __init__(self, tables):
         self.vdf = {"timing": np.array([tables["VDF_T_C%d" % o] for o in (1, 2, 3)]),
                     "bandwidth": np.array([tables["VDF_B_C%d" % o] for o in (1, 2, 3)])}
         self.lpf_w = np.asarray(tables["LPF_W"], dtype=float)
         self.lpf_q = np.asarray(tables["LPF_Q"], dtype=float)
-        self.bweq = np.asarray(tables["BWEQ_E"], dtype=float)
+        first = tables.get("BWEQ_E_FIRST", design_coeffs.EQ_FIRST)
+        self.bweq = design_coeffs.centred(np.asarray(tables["BWEQ_E"], dtype=float), first)
         self.estimator = np.array([tables["EST_B_C%d" % o] for o in range(4)], dtype=float)
 
     def h0(self, model, phi):
@@ -75,6 +80,7 @@ def designed_filters(quantized=False, stop_weight=design_coeffs.LPF_STOP_WEIGHT)
         scale = float(1 << coeff_table.COEF_FRAC)
         tables = {name: np.array(getattr(coeff_table, name)) / scale
                   for name in design_coeffs.TABLE_ORDER}
+        tables["BWEQ_E_FIRST"] = coeff_table.BWEQ_E_FIRST
         return Filters(tables)
     return Filters(design_coeffs.design(quantized=False, stop_weight=stop_weight))
 

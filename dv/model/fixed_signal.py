@@ -35,7 +35,8 @@ HP_FRAC = 22
 COEF_FRAC = 20
 VDF_HALF = 16
 LPF_HALF = 51
-EQ_HALF = 16
+EQ_FIRST = tables.BWEQ_E_FIRST
+EQ_LAST = tables.BWEQ_E_LAST
 PHASE_W = 32
 ALPHA_LIMIT = 1048576
 BETA_LIMIT = 1048576
@@ -140,7 +141,16 @@ VDF = {
     1: [_taps("VDF_B_C1"), _taps("VDF_B_C2"), _taps("VDF_B_C3")],
 }
 LPF_Q = _taps("LPF_Q")
-BWEQ_E = _taps("BWEQ_E")
+
+# The equalizer spans d = EQ_FIRST..EQ_LAST and is padded here to a centred
+# table of half-length EQ_PAD_HALF.
+EQ_PAD_HALF = max(-EQ_FIRST, EQ_LAST)
+BWEQ_E = np.zeros(2 * EQ_PAD_HALF + 1, np.int64)
+BWEQ_E[EQ_FIRST + EQ_PAD_HALF:EQ_LAST + EQ_PAD_HALF + 1] = _taps("BWEQ_E")
+
+# Blocks the equalizer window reaches behind and ahead of its own
+EQ_BACK_BLOCKS = -(-EQ_LAST // LANES)
+EQ_AHEAD_BLOCKS = -(EQ_FIRST // LANES)
 
 
 def _window_sum(stream, taps, half, positions, skip_centre):
@@ -263,12 +273,12 @@ def bweq(x, valid, model):
     value = rnd(stream, 1)
     band_pos = np.flatnonzero(band)
     if band_pos.size:
-        value[band_pos] = rnd(_window_sum(stream, BWEQ_E, EQ_HALF, band_pos, False), 21)
+        value[band_pos] = rnd(_window_sum(stream, BWEQ_E, EQ_PAD_HALF, band_pos, False), 21)
     out, clip = sat(value, OUT_W)
 
     out = np.where(valid[:, None], out.reshape(blocks, LANES), 0)
     clip = clip.reshape(blocks, LANES) & valid[:, None]
-    winv = valid & model.astype(bool) & block_window_any(~valid, 1, 1)
+    winv = valid & model.astype(bool) & block_window_any(~valid, EQ_BACK_BLOCKS, EQ_AHEAD_BLOCKS)
     return out, clip, winv
 
 

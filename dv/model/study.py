@@ -11,7 +11,6 @@ import sys
 import time
 
 import numpy as np
-from scipy.optimize import linprog
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
@@ -62,12 +61,25 @@ BW_ROWS = [
     ("sequential aGSI, long E", "agsi", "float", "long", "model"),
     ("two-pass aGSI, tables, long E", "two_pass_agsi", "table", "long", "model"),
     ("sequential aGSI, long E, VDF plant", "agsi", "float", "long", "vdf"),
-    ("two-pass aGSI, tables, shifted E", "two_pass_agsi", "table", "shifted", "model"),
+    ("two-pass aGSI, tables, centred table E", "two_pass_agsi", "table", "centred_table",
+     "model"),
+    ("two-pass aGSI-Q, tables, centred table E", "two_pass_agsi_q", "table", "centred_table",
+     "model"),
 ]
 BW_COLUMNS = [("a", None, 7), ("a", 12, 7), ("a", 12, 9), ("b", 12, 7), ("b", 12, 9)]
 LONG_EQ_HALF = 128
-SHIFTED_EQ = (-8, 24)
-SHIFTED_EQ_CAP = 1.6
+
+# Top-level bandwidth test: ten tones of peak 0.95, NLMS at MU 1 from 12-bit
+# reserved samples of REF_AMP 1024 at REF_FREQ 0x3400_0000, estimated over
+# 3000 blocks; the longer run shows the floor of the estimate
+TOP_PEAK = 0.95
+TOP_SAMPLES = 16384
+TOP_REF_AMP = 0.5
+TOP_REF_FREQ = 2.0 * np.pi * 0x34000000 / 2 ** 32
+TOP_ESTIMATE = (48000, 200000)
+# The earlier equalizer: d = -16..16, guard-band weight 1e-3
+CENTRED_EQ = (-16, 16)
+CENTRED_EQ_GUARD = 1e-3
 
 
 def random_phi():
@@ -108,52 +120,28 @@ def lowpass_variant(weight):
 
 
 def equalizers():
-    """Equalizer taps by name, with the least-squares design of the same grid.
+    """Equalizer taps by name, each as a centred filter.
 
-    "ls" is the least-squares fit of 1/F(w,0), "ls_table" its four-digit
-    quantization, and "long" a 257-tap least-squares fit that stands in for
-    an exact equalizer.
+    "float" is the minimax design of BWEQ_E before quantization and "table"
+    the committed table. "ls" is the least-squares fit of 1/F(w,0) over the
+    same taps, "ls_table" its four-digit quantization, and "long" a 257-tap
+    least-squares fit that stands in for an exact equalizer.
+    "centred_table" is the earlier four-digit minimax table over d = -16..16.
     """
     dc = dm.design_coeffs
     levels = dc.sopot_levels()
-    target = lambda w: 1.0 / dc.bandwidth_response(w, 0.0)
-    matrix, values = dc.fir_system(target, dc.EQ_HALF)
-    long_matrix, long_values = dc.fir_system(target, LONG_EQ_HALF)
+    matrix, values = dc.fir_system(dc.equalizer_target, dc.EQ_FIRST, dc.EQ_LAST)
+    long_matrix, long_values = dc.fir_system(dc.equalizer_target, -LONG_EQ_HALF, LONG_EQ_HALF)
+    centred_rows, centred_values = dc.projections(
+        *dc.fir_system(dc.equalizer_target, *CENTRED_EQ, guard_weight=CENTRED_EQ_GUARD))
     return {"float": dm.designed_filters(False).bweq,
             "table": dm.designed_filters(True).bweq,
-            "ls": dc.fit(levels, matrix, values, "ls", False),
-            "ls_table": dc.fit(levels, matrix, values, "ls", True),
+            "ls": dc.centred(dc.fit(levels, matrix, values, "ls", False), dc.EQ_FIRST),
+            "ls_table": dc.centred(dc.fit(levels, matrix, values, "ls", True), dc.EQ_FIRST),
             "long": dc.fit(levels, long_matrix, long_values, "ls", False),
-            "shifted": shifted_equalizer()}
-
-
-def shifted_equalizer():
-    """33 taps over d = -8..24, minimax with abs(E) capped above 0.82pi.
-
-    The taps are rounded to COEF_FRAC bits only and returned zero-padded to
-    d = -24..24, so that they convolve as a centred filter.
-    """
-    dc = dm.design_coeffs
-    first, last = SHIFTED_EQ
-    d = np.arange(first, last + 1)
-    band = np.linspace(0.0, dc.EPS * np.pi, 401)
-    guard = np.linspace(0.82 * np.pi, np.pi, 50)
-    rows, values = dc.projections(np.exp(-1j * np.outer(band, d)),
-                                  1.0 / dc.bandwidth_response(band, 0.0))
-    cap_rows, cap_values = dc.projections(np.exp(-1j * np.outer(guard, d)), np.zeros(len(guard)))
-    a_ub = np.vstack([np.hstack([rows, -np.ones((len(values), 1))]),
-                      np.hstack([cap_rows, np.zeros((len(cap_values), 1))])])
-    b_ub = np.concatenate([values, cap_values + SHIFTED_EQ_CAP])
-    cost = np.zeros(len(d) + 1)
-    cost[-1] = 1.0
-    result = linprog(cost, A_ub=a_ub, b_ub=b_ub,
-                     bounds=[(None, None)] * len(d) + [(0, None)], method="highs")
-    if not result.success:
-        raise RuntimeError("shifted equalizer fit failed: " + result.message)
-    scale = float(1 << dc.COEF_FRAC)
-    taps = np.zeros(2 * last + 1)
-    taps[first + last:] = np.round(result.x[:-1] * scale) / scale
-    return taps
+            "centred_table": dc.fit(levels, centred_rows, centred_values, "minimax", True),
+            "centred_ls_table": dc.fit(levels, *dc.fir_system(
+                dc.equalizer_target, *CENTRED_EQ, guard_weight=CENTRED_EQ_GUARD), "ls", True)}
 
 
 def equalizer_error(taps):
@@ -207,7 +195,44 @@ def bandwidth_study(filters):
     farrow = {which: [farrow_error(filters[which].vdf["bandwidth"], phi)
                       for phi in (dm.PAPER_PHI, np.linspace(-0.1, 0.1, 81))]
               for which in ("float", "table")}
-    return results, errors, farrow
+    return results, errors, farrow, top_case(taps)
+
+
+def top_case(taps):
+    """SNDR of the top-level bandwidth case with plant and estimated parameters.
+
+    Returns the estimator's mean-square parameter error after each length of
+    TOP_ESTIMATE, and the SNDR of the two-pass aGSI-Q with tables per
+    equalizer: with the parameters estimated over the first length, with the
+    plant's parameters, with the plant's parameters and unquantized samples,
+    and with the plant's parameters at the peak of case (a).
+    """
+    table = dm.designed_filters(True)
+    errors, estimated = [], None
+    for count in TOP_ESTIMATE:
+        n, mse, gamma = dm.estimate(count, 7, dm.PAPER_ALPHA, dm.PAPER_BETA, dm.PAPER_PHI,
+                                    TOP_REF_AMP, TOP_REF_FREQ, table, mu=1.0, zeta=1e-6,
+                                    model="bandwidth", bits=dm.ADC_BITS)
+        errors.append(mse[-1])
+        estimated = gamma if estimated is None else estimated
+    plant = (dm.PAPER_ALPHA, dm.PAPER_BETA, dm.PAPER_PHI)
+    runs = {"estimated": (TOP_PEAK, dm.ADC_BITS, tuple(estimated.T)),
+            "plant": (TOP_PEAK, dm.ADC_BITS, plant),
+            "unquantized": (TOP_PEAK, None, plant),
+            "case_a_peak": (dm.ten_tone().amps[0] * 10, dm.ADC_BITS, plant)}
+    reserved = dm.reserved_mask(TOP_SAMPLES, 7)
+    sndr = {}
+    for which, (peak, bits, (alpha, beta, phi)) in runs.items():
+        y, x = dm.plant(dm.ten_tone(peak), TOP_SAMPLES, dm.PAPER_ALPHA, dm.PAPER_BETA,
+                        dm.PAPER_PHI, model="bandwidth", bits=bits)
+        for equalizer in ("centred_ls_table", "centred_table", "table"):
+            chosen = copy.copy(table)
+            chosen.bweq = taps[equalizer]
+            out = dm.compensate(y, alpha, beta, phi, reserved, chosen, "two_pass_agsi_q",
+                                ITERATIONS, model="bandwidth")
+            sndr[(equalizer, which)] = dm.sndr_db(x, out[-1], MARGIN)
+            print("top case %-18s %-11s %.2f" % (equalizer, which, sndr[(equalizer, which)]))
+    return errors, sndr
 
 
 def target2():
@@ -450,7 +475,7 @@ def write_doc(results, lowpass, spurs, bandwidth, estimator):
         "",
     ]
 
-    bw, eq_errors, farrow = bandwidth
+    bw, eq_errors, farrow, (top_mse, top_sndr) = bandwidth
     section += 1
     lines += title("%d. Bandwidth Model" % section, "=")
     lines += [
@@ -465,7 +490,7 @@ def write_doc(results, lowpass, spurs, bandwidth, estimator):
         "its quantization to four signed digits. \"Long E\" is a %d-tap" % (2 * LONG_EQ_HALF + 1),
         "least-squares fit that stands in for an exact equalizer, and \"VDF plant\"",
         "samples through F(e^jw, 0) H_B(e^jw, phi) of the designed bank, so that the",
-        "bank models the plant exactly. \"Shifted E\" is described below.",
+        "bank models the plant exactly. \"Centred table E\" is described below.",
         "",
         "The table gives the SNDR in dB after six iterations (make study).",
         "",
@@ -484,7 +509,7 @@ def write_doc(results, lowpass, spurs, bandwidth, estimator):
     names = [("float", "minimax, designed"), ("table", "minimax, table (BWEQ_E)"),
              ("ls", "least squares, designed"), ("ls_table", "least squares, table"),
              ("long", "least squares, %d taps" % (2 * LONG_EQ_HALF + 1)),
-             ("shifted", "minimax, d = %d to %d" % SHIFTED_EQ)]
+             ("centred_table", "minimax, d = %d to %d, table" % CENTRED_EQ)]
     lines += rst_table(["Equalizer", "max abs(E F - 1)", "SNDR limit (dB)", "Noise gain"],
                        [[text, "%.2e" % eq_errors[name][0], "%.1f" % eq_errors[name][1],
                          "%.2f" % eq_errors[name][2]] for name, text in names]) + [""]
@@ -507,13 +532,12 @@ def write_doc(results, lowpass, spurs, bandwidth, estimator):
         "With designed taps the two-pass aGSI reaches %.1f dB, so the stage form" % (
             bw_value["two-pass aGSI"]),
         "costs %.1f dB in this case. With the least-squares equalizer quantized to" % (
-            bw_value["sequential aGSI"] - bw_value["two-pass aGSI"]),
+            max(bw_value["sequential aGSI"] - bw_value["two-pass aGSI"], 0.0)),
         "four digits the two-pass aGSI with tables reaches only %.1f dB, and the" % (
             bw_value["two-pass aGSI, tables, LS table E"]),
-        "sequential aGSI with the designed least-squares equalizer %.1f dB. The" % (
+        "sequential aGSI with the designed least-squares equalizer %.1f dB." % (
             bw_value["sequential aGSI, LS E"]),
-        "least-squares fit leaves its largest error at 0.8 pi, where the highest",
-        "input tone lies, and its quantization to four digits lowers the SNDR that",
+        "Quantization of the least-squares fit to four digits lowers the SNDR that",
         "the equalizer alone allows from %.1f dB to %.1f dB. Its gain above" % (
             eq_errors["ls"][1], eq_errors["ls_table"][1]),
         "0.8 pi also raises the 12-bit quantization noise, with a white-noise gain",
@@ -521,27 +545,99 @@ def write_doc(results, lowpass, spurs, bandwidth, estimator):
             eq_errors["ls"][2], eq_errors["float"][2]),
         "designed and quantized minimax.",
         "",
-        "With 12-bit samples the 33-tap equalizer still sets the limit of the",
-        "bandwidth model. With the long equalizer the sequential aGSI reaches %.1f dB" % (
+        "With 12-bit samples ``BWEQ_E`` costs %.1f dB against the long equalizer," % (
+            bw_value["two-pass aGSI, tables, long E"] - bw_value["two-pass aGSI, tables"]),
+        "with which the sequential aGSI reaches %.1f dB and the two-pass aGSI with" % (
             bw_value["sequential aGSI, long E"]),
-        "and the two-pass aGSI with tables %.1f dB. The model error of the bank" % (
+        "tables %.1f dB. The model error of the bank" % (
             bw_value["two-pass aGSI, tables, long E"]),
         "shows only with unquantized samples, where the long equalizer gives %.1f dB" % (
             bw_clean["sequential aGSI, long E"]),
         "with the true plant and %.1f dB with the bank's own model as the plant." % (
             bw_clean["sequential aGSI, long E, VDF plant"]),
         "",
-        "The span of its window limits the equalizer. The response",
-        "1/F(e^jw, 0) holds the factor 1 - exp(-pi) exp(-j16w), an echo at 16",
-        "samples whose tail lies past tap 16 of the centred window. \"Shifted E\"",
-        "places the same 33 taps at d = %d to %d and is fitted minimax with" % SHIFTED_EQ,
-        "abs(E) at most %.1f above 0.82 pi. Its taps are rounded to 20 fraction" % (
-            SHIFTED_EQ_CAP),
-        "bits but not to four signed digits. With it the two-pass aGSI with tables",
-        "reaches %.1f dB in the target 1 case. ``mk_bweq`` holds d = -16 to 16, so" % (
-            bw_value["two-pass aGSI, tables, shifted E"]),
-        "that window needs one more block of history there and 8 samples less",
-        "lookahead.",
+        "The span of its window limits the equalizer. The response 1/F(e^jw, 0)",
+        "holds the factor 1 - exp(-pi) exp(-j16w), an echo 16 samples late, so",
+        "``BWEQ_E`` places its 33 taps at d = %d to %d (X[n-d]). \"Centred table" % (
+            dm.design_coeffs.EQ_FIRST, dm.design_coeffs.EQ_LAST),
+        "E\" is the earlier four-digit minimax table at d = %d to %d, whose echo tail" % CENTRED_EQ,
+        "lies past tap 16. With it the two-pass aGSI with tables reaches %.1f dB in" % (
+            bw_value["two-pass aGSI, tables, centred table E"]),
+        "the target 1 case and the two-pass aGSI-Q of the datapath %.1f dB, against" % (
+            bw_value["two-pass aGSI-Q, tables, centred table E"]),
+        "%.1f dB and %.1f dB with ``BWEQ_E``." % (
+            bw_value["two-pass aGSI, tables"], bw_value["two-pass aGSI-Q, tables"]),
+        "",
+    ]
+
+    section += 1
+    lines += title("%d. Bandwidth Model, Top-level Case" % section, "=")
+    gain_plant = top_sndr[("table", "plant")] - top_sndr[("centred_ls_table", "plant")]
+    gain_estimated = (top_sndr[("table", "estimated")]
+                      - top_sndr[("centred_ls_table", "estimated")])
+    lines += [
+        "The top-level test ``top.bandwidth`` runs case (a) with a peak of %.2f at" % TOP_PEAK,
+        "Msigma 7, first with the parameters its NLMS estimator reaches in auto mode",
+        "and then with the plant's own parameters loaded by hand. The double-precision",
+        "estimator is run here with the test's settings: MU 1, ZETA 1e-6, 12-bit",
+        "reserved samples of amplitude %.1f at REF_FREQ 0x3400_0000. Its mean-square" % (
+            TOP_REF_AMP),
+        "parameter error is given below after %d and %d samples (make study)." % TOP_ESTIMATE,
+        "",
+    ]
+    lines += rst_table(["Samples", "alpha", "beta", "phi"],
+                       [[str(count)] + ["%.1e" % v for v in errors]
+                        for count, errors in zip(TOP_ESTIMATE, top_mse)]) + [""]
+    lines += [
+        "At MU 1 every update fits the latest reserved sample exactly, so the",
+        "quantization error of each 12-bit sample passes into the parameters and the",
+        "error settles at a floor instead of decaying.",
+        "",
+        "The next table gives the SNDR in dB of the two-pass aGSI-Q with tables over",
+        "%d samples for the least-squares and minimax tables at d = %d to %d and" % (
+            (TOP_SAMPLES,) + CENTRED_EQ),
+        "for ``BWEQ_E`` (make study). The columns use the parameters estimated over",
+        "%d samples, the plant's parameters, the plant's parameters with" % TOP_ESTIMATE[0],
+        "unquantized samples, and the plant's parameters at the peak of case (a).",
+        "",
+    ]
+    names = [("centred_ls_table", "least squares, d = %d to %d, table" % CENTRED_EQ),
+             ("centred_table", "minimax, d = %d to %d, table" % CENTRED_EQ),
+             ("table", "minimax, d = %d to %d, table (BWEQ_E)" % (
+                 dm.design_coeffs.EQ_FIRST, dm.design_coeffs.EQ_LAST))]
+    columns = ["estimated", "plant", "unquantized", "case_a_peak"]
+    lines += rst_table(["Equalizer", "Estimated", "Plant", "Plant, unquantized",
+                        "Plant, peak 0.98"],
+                       [[text] + ["%.1f" % top_sndr[(name, c)] for c in columns]
+                        for name, text in names]) + [""]
+
+    def gain(column, old):
+        return top_sndr[("table", column)] - top_sndr[(old, column)]
+
+    def step(column):
+        return top_sndr[("centred_table", column)] - top_sndr[("centred_ls_table", column)]
+
+    lines += [
+        "With unquantized samples the move from the least-squares to the minimax",
+        "table at d = %d to %d gains %.1f dB at any peak. With 12-bit samples it" % (
+            CENTRED_EQ + (step("unquantized"),)),
+        "gains %.1f dB at the peak of case (a) and only %.1f dB at %.2f. The ten-tone" % (
+            step("case_a_peak"), step("plant"), TOP_PEAK),
+        "input repeats every 25 samples, so the quantization error is a fixed set of",
+        "tones, and the part of it that each equalizer passes changes with the peak.",
+        "With the estimated parameters the step shrinks further to %.1f dB, because" % (
+            step("estimated")),
+        "the parameter error then sets the floor. The figure of %.1f dB of the" % (
+            step("case_a_peak")),
+        "bandwidth table in section %d therefore does not carry over to" % (section - 1),
+        "``top.bandwidth`` in auto mode. ``BWEQ_E``",
+        "gains %.1f dB over the centred minimax table with the plant's parameters and" % (
+            gain("plant", "centred_table")),
+        "%.1f dB with the estimated ones in this case. ``top.bandwidth`` checks the" % (
+            gain("estimated", "centred_table")),
+        "compensation with the plant's parameters against %.1f dB, 1 dB below the" % (
+            top_sndr[("table", "plant")] - 1.0),
+        "figure of ``BWEQ_E`` in the second column.",
         "",
     ]
     with open(DOC_PATH, "w") as f:

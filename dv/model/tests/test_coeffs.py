@@ -69,15 +69,40 @@ def test_response_bounds(tables):
     assert sum(key.startswith("pass_") for key in errors) > 1
 
 
+def copy_tables(tables):
+    return {k: list(v) if isinstance(v, list) else v for k, v in tables.items()}
+
+
 def test_check_catches_a_bad_tap(tables):
-    broken = {k: list(v) for k, v in tables.items()}
+    broken = copy_tables(tables)
     broken["LPF_Q"][dc.LPF_HALF + 1] += 1 << 12
     failures, _ = dc.check_tables(broken, dc.parse_cos(dc.COS_PATH))
     assert any(f.startswith("lpf_q") for f in failures)
-    broken = {k: list(v) for k, v in tables.items()}
+    broken = copy_tables(tables)
     broken["EST_B_C2"][dc.EST_HALF] += 1 << 8
     failures, _ = dc.check_tables(broken, dc.parse_cos(dc.COS_PATH))
     assert any(f.startswith("est_ref") for f in failures)
+    broken = copy_tables(tables)
+    broken["BWEQ_E"][16 + 8] += 1 << 10
+    failures, _ = dc.check_tables(broken, dc.parse_cos(dc.COS_PATH))
+    assert any(f.startswith("bweq") for f in failures)
+
+
+def test_check_catches_a_moved_equalizer(tables):
+    moved = copy_tables(tables)
+    moved["BWEQ_E_FIRST"] -= 8
+    moved["BWEQ_E_LAST"] -= 8
+    failures, _ = dc.check_tables(moved, dc.parse_cos(dc.COS_PATH))
+    assert any(f.startswith("BWEQ_E holds") for f in failures)
+    assert any(f.startswith("bweq") for f in failures)
+
+
+def test_equalizer_span(tables):
+    assert (tables["BWEQ_E_FIRST"], tables["BWEQ_E_LAST"]) == (-8, 24)
+    assert (coeff_table.BWEQ_E_FIRST, coeff_table.BWEQ_E_LAST) == (-8, 24)
+    # the echo of 1/F(w,0) at 16 samples, exp(-pi) of the main tap, is held
+    taps = np.array(tables["BWEQ_E"], dtype=float) / (1 << 20)
+    assert abs(taps[16 + 8] / taps[0 + 8] + math.exp(-math.pi)) < 0.01
 
 
 def test_structure(tables):
@@ -96,10 +121,16 @@ def bandwidth_nominal(w):
             / (1.0 - np.exp(-a - 16j * w)))
 
 
-def dtft(taps, w):
-    half = len(taps) // 2
-    d = np.arange(-half, half + 1)
+def dtft(taps, w, first=None):
+    first = -(len(taps) // 2) if first is None else first
+    d = np.arange(first, first + len(taps))
     return np.exp(-1j * np.outer(w, d)) @ (np.array(taps, dtype=float) / (1 << 20))
+
+
+def test_equalizer_response(tables):
+    w = np.linspace(0.0, 0.8 * np.pi, 1601)
+    error = dtft(tables["BWEQ_E"], w, tables["BWEQ_E_FIRST"]) * bandwidth_nominal(w) - 1.0
+    assert np.abs(error).max() <= 3.0e-4
 
 
 def estimator_errors(tables, w):

@@ -158,11 +158,36 @@ def test_bandwidth_two_pass_reaches_sequential(filters):
 
 
 def test_equalizer_is_minimax(filters):
+    """The design holds the smallest worst-case error on its weighted grid, and
+    the committed table beats the four-digit least-squares table in the band."""
     dc = dm.design_coeffs
     band = np.linspace(0.0, dc.EPS * np.pi, 801)
     nominal = dc.bandwidth_response(band, 0.0)
-    matrix, target = dc.fir_system(lambda w: 1.0 / dc.bandwidth_response(w, 0.0), dc.EQ_HALF)
+    matrix, target = dc.fir_system(dc.equalizer_target, dc.EQ_FIRST, dc.EQ_LAST)
+    rows, values = dc.projections(matrix, target)
+    span = slice(24 + dc.EQ_FIRST, 24 + dc.EQ_LAST + 1)
     least_squares = dc.fit(None, matrix, target, "ls", False)
-    designed = np.max(np.abs(dc.response(filters.bweq, band) * nominal - 1.0))
-    fitted = np.max(np.abs(dc.response(least_squares, band) * nominal - 1.0))
+    designed = np.max(np.abs(rows @ filters.bweq[span] - values))
+    fitted = np.max(np.abs(rows @ least_squares - values))
     assert designed < 0.6 * fitted, (designed, fitted)
+
+    ls_table = dc.fit(dc.sopot_levels(), matrix, target, "ls", True)
+    table = dm.designed_filters(True).bweq
+    committed = np.max(np.abs(dc.response(table, band) * nominal - 1.0))
+    rounded = np.max(np.abs(dc.response(ls_table, band, dc.EQ_FIRST) * nominal - 1.0))
+    assert committed < 0.6 * rounded, (committed, rounded)
+
+
+def test_equalizer_window_reaches_the_echo(filters):
+    """1/F(w,0) echoes 16 samples late, so 33 taps over d = -8..24 beat d = -16..16."""
+    dc = dm.design_coeffs
+    band = np.linspace(0.0, dc.EPS * np.pi, 801)
+    nominal = dc.bandwidth_response(band, 0.0)
+    assert (dc.EQ_FIRST, dc.EQ_LAST) == (-8, 24)
+    assert len(filters.bweq) == 2 * 24 + 1 and not filters.bweq[:16].any()
+    matrix, target = dc.fir_system(dc.equalizer_target, -16, 16)
+    rows, values = dc.projections(matrix, target)
+    centred = dc.fit(None, rows, values, "minimax", False)
+    shifted = np.max(np.abs(dc.response(filters.bweq, band) * nominal - 1.0))
+    window = np.max(np.abs(dc.response(centred, band) * nominal - 1.0))
+    assert shifted < 0.3 * window, (shifted, window)

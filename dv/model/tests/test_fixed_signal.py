@@ -180,6 +180,44 @@ def test_inactive_and_invalid_blocks():
     assert (winv == expected).all()
 
 
+def test_bweq_direct():
+    """Equalizer, rounding and flags by the scalar formulas of mk_bweq."""
+    blocks = 40
+    rng = np.random.default_rng(23)
+    x = rng.integers(-(1 << 17), 1 << 17, (blocks, fs.LANES))
+    x[rng.random((blocks, fs.LANES)) < 0.7] //= 8
+    valid = np.ones(blocks, bool)
+    valid[[9, 20, 21]] = False
+    model = (np.arange(blocks) // 5) % 2
+    out, clip, winv = fs.bweq(x, valid, model)
+
+    taps = fs.tables.BWEQ_E
+    first = fs.tables.BWEQ_E_FIRST
+    assert first == -8 and len(taps) == 33
+
+    def at(n):
+        b = n // fs.LANES
+        return int(x[b, n % fs.LANES]) if 0 <= b < blocks and valid[b] else 0
+
+    for b in range(blocks):
+        if not valid[b]:
+            assert (out[b] == 0).all() and not clip[b].any() and not winv[b]
+            continue
+        reach = [b - 2, b - 1, b + 1]
+        assert winv[b] == bool(model[b] and any(not (0 <= j < blocks) or not valid[j]
+                                                for j in reach)), b
+        for k in range(fs.LANES):
+            n = b * fs.LANES + k
+            if model[b]:
+                total = sum(taps[i] * at(n - first - i) for i in range(len(taps)))
+                value = (total + (1 << 20)) >> 21
+            else:
+                value = (at(n) + 1) >> 1
+            expected = min(max(value, -(1 << 15)), (1 << 15) - 1)
+            assert out[b, k] == expected and clip[b, k] == (expected != value), (b, k)
+    assert clip.any() and winv.any()
+
+
 # -----------------------------------------------------------------------------
 # aGSI term of Pass 1, written out from the Datapath and Unit Contract
 # -----------------------------------------------------------------------------

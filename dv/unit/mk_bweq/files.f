@@ -1,3 +1,5 @@
 +incdir+rtl
+rtl/mk_gsi_csa.v
+rtl/mk_gsi_tap_sum.v
 rtl/mk_bweq.v
 dv/unit/mk_bweq/tb_mk_bweq.sv

@@ -36,12 +36,13 @@ module tb_mk_bweq;
     logic [43:0]  tag;
   } block_t;
 
-  block_t blocks   [longint];
+  block_t blocks     [longint];
   longint cycle;
   int     errors;
   longint clips;
   longint winv_set;
-  int     taps     [33];
+  longint winv_back2;
+  int     taps       [BWEQ_E_LAST-BWEQ_E_FIRST+1];
 
   task automatic fail(string what);
     errors++;
@@ -56,17 +57,24 @@ module tb_mk_bweq;
     return longint'($signed(blocks[b].data[18*(n%16)+:18]));
   endfunction
 
+  // Blocks b-1 and b+1 both valid, so a window-invalid flag came from b-2
+  function automatic bit neighbours_valid(longint b);
+    return blocks.exists(b - 1) && blocks[b-1].tag[0] && blocks[b+1].tag[0];
+  endfunction
+
   function automatic void expect_block(longint b, output logic [255:0] data,
                                        output logic [43:0] tag);
     tag = blocks[b].tag;
     if (tag[2]) begin
-      if (!(b >= 1 && blocks[b-1].tag[0]) || !blocks[b+1].tag[0]) tag[7] = 1'b1;
+      if (!(b >= 2 && blocks[b-2].tag[0]) || !(b >= 1 && blocks[b-1].tag[0]) || !blocks[b+1].tag[0])
+        tag[7] = 1'b1;
     end
     for (int k = 0; k < 16; k++) begin
       longint acc, v;
       if (tag[2]) begin
         acc = 0;
-        for (int d = -16; d <= 16; d++) acc += longint'(taps[d+16]) * sample (16 * b + k - d);
+        for (int d = BWEQ_E_FIRST; d <= BWEQ_E_LAST; d++)
+        acc += longint'(taps[d-BWEQ_E_FIRST]) * sample (16 * b + k - d);
         v = (acc + (1 << 20)) >>> 21;
       end else begin
         v = (longint'($signed(blocks[b].data[18*k+:18])) * longint'(blocks[b].tag[0]) + 1) >>> 1;
@@ -98,6 +106,8 @@ module tb_mk_bweq;
         if (m_out_data !== data) fail($sformatf("data differs, model %0d", tag[2]));
         clips += $countones(tag[43:28] & ~blocks[cycle-LATENCY].tag[43:28]);
         if (tag[7] && !blocks[cycle-LATENCY].tag[7]) winv_set++;
+        if (tag[7] && !blocks[cycle-LATENCY].tag[7] && neighbours_valid(cycle - LATENCY))
+          winv_back2++;
         if (blocks.exists(cycle - LATENCY - 2)) blocks.delete(cycle - LATENCY - 2);
       end
       cycle++;
@@ -124,10 +134,12 @@ module tb_mk_bweq;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    for (int d = -16; d <= 16; d++) taps[d+16] = int'($signed(BWEQ_E[(d+16)*COEF_W+:COEF_W]));
+    for (int d = BWEQ_E_FIRST; d <= BWEQ_E_LAST; d++)
+    taps[d-BWEQ_E_FIRST] = int'($signed(BWEQ_E[(d-BWEQ_E_FIRST)*COEF_W+:COEF_W]));
     errors = 0;
     clips = 0;
     winv_set = 0;
+    winv_back2 = 0;
     valid_gap_pct = 5;
     big_pct = 10;
     repeat (3) drive_cycle();
@@ -142,9 +154,10 @@ module tb_mk_bweq;
     repeat (2) drive_cycle();
     rst_n = 1'b1;
     repeat (200) drive_cycle();
-    $display("cycles %0d, saturated lanes %0d, window-invalid flags set %0d", cycle, clips,
-             winv_set);
-    if (clips == 0 || winv_set == 0) fail("saturation or window-invalid flag not exercised");
+    $display("cycles %0d, saturated lanes %0d, window-invalid flags set %0d (%0d by block b-2)",
+             cycle, clips, winv_set, winv_back2);
+    if (clips == 0 || winv_set == 0 || winv_back2 == 0)
+      fail("saturation or window-invalid flag not exercised");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED %0d mismatches", errors);
     $finish;

@@ -77,14 +77,19 @@ are reported without failing it. The open items are listed in the table.
      - In acquisition the watchdog is disarmed and only ``OUTLIER_CEIL``
        applies, so a divergence that starts there is caught by neither rule
        (Merak-TIADC Estimator, section 7.10).
-   * - Target 3 margins are for a noiseless plant and one seed
-     - The testbench plant adds no noise to reserved samples, so the
-       converged residual level is about 1.4e-5 against the 2^-13 assumed
-       for the recommended settings. ``top.target3_robustness`` runs seed 1
-       only.
-   * - Under drift about 5% of clean reserved samples are rejected
-     - ``top.guard_drift`` (alpha drift of 4e-8 a sample) rejects 860 of
-       17,005 reserved samples as outliers. It passes, with no rollback.
+   * - Target 3 parameter moves at ``MU`` 1.0 with thermal noise leave
+       about 30% margin
+     - With 0.14 LSB rms of noise the estimator's own jitter takes a
+       parameter up to 5.5e-4 from its mean before any event, and the
+       largest move over the four seeds of ``top.target3_robustness*`` is
+       6.9e-4 (seed 4). Measured from the state of one cycle it reaches
+       8.6e-4. In the model a step of 0.5 halves the jitter.
+   * - The double-precision reference follows the bank cadence
+     - With thermal noise a reference frozen at the first block of the window
+       moves between 57.36 and 58.57 dB over the target 3 seeds, and seed 3
+       misses it by 1.15 dB. ``check.py`` compares with the model's estimate
+       taken every ``COMMIT_INTERVAL`` cycles (worst gap 0.37 dB) and prints
+       both.
    * - Uncorrected offsets alone barely register at the out-of-band monitor
      - An offset pattern alternating at pi reads about 100 on ``OOB_POWER``
        against a threshold of 20,000, so the start-up reading of design

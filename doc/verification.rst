@@ -66,6 +66,22 @@ frequency below ``0.8*pi``, a tone at ``0.85*pi``, and clipping bursts that
 scale the input by three. Parameters can drift linearly with time. A lane can
 reach the port up to three clocks early, which ``LANE_DELAY`` removes.
 
+Thermal noise can be added at the input of every sub-ADC, ahead of the
+quantizer, on input and reserved samples alike. It is white and Gaussian,
+drawn from a generator of its own that is seeded from the test seed
+(``+seed=``), so switching it on leaves the other random draws of a run
+unchanged. The noisy plant uses 0.14 code LSB rms (6.8e-5 of full scale),
+which ``+noise_lsb=`` can override. The level is chosen so that an ideal
+12-bit converter keeps its SNDR within 1 dB of noiseless quantization. With
+uniform quantization error of ``LSB^2/12`` the noise raises the error power by
+the factor ``1 + 12*0.14^2 = 1.24``, a loss of 0.92 dB. On the ten-tone input,
+which repeats every 25 samples, the noiseless error power is 0.076 LSB^2 and
+the measured loss is 0.70 dB. Every test with the noisy plant measures this
+loss on its own input over 65,536 samples at start and fails above 1 dB, or
+when the drawn noise is more than 5% off its set level. The tests with the
+noisy plant are ``target1_accuracy``, every ``target3_robustness`` run and
+``guard_drift_noise``. The other tests run without noise.
+
 When ``cal_inject[l]`` is high in cycle ``c``, the lane-``l`` sample of the
 block at the port in cycle ``c + lead`` is taken from the calibration path
 instead of the input. The path carries the tone
@@ -136,12 +152,20 @@ printed with the lanes that differ. For target tests it also reads the ideal
 samples and computes the SNDR of the beats over 65,536 samples, the largest
 interleave spur of a 65,536-point Blackman-Harris spectrum, and the same SNDR
 for the double-precision model. That model runs the NLMS estimator of the
-method paper on the same reserved 12-bit codes, with the reference phase,
-``TRIM_AMP``, ``MU`` and ``ZETA`` taken from the timeline, and compensates
-the same codes with six sequential aGSI iterations. Reserved samples that
-the testbench spoiled on purpose, and clipped ones, are left out of that
-estimate, as a perfect guard would. A missing file, an
-unparsed record or a crash of the checker fails the test.
+method paper on the same reserved 12-bit codes to the end of the window, with
+the reference phase, ``TRIM_AMP``, ``MU`` and ``ZETA`` taken from the
+timeline. Each span of ``COMMIT_INTERVAL`` cycles of the window is
+compensated with six sequential aGSI iterations using the estimate at the
+start of the span, as the design commits its banks. With thermal noise the
+estimate of any single cycle carries the estimator's own jitter, and a
+reference frozen at one cycle moved by 1.2 dB between the seeds of target 3.
+The SNDR with the estimate frozen at the first block of the window is printed
+as well. Reserved samples that the testbench spoiled on purpose, and clipped
+ones, are left out of that estimate, as a perfect guard would. For target 3
+the converged value of each of the 48 parameters is its mean over the 1,024
+cycles before the events start, and the value in force in that last cycle and
+every later write must lie within 1e-3 of it. A missing file, an unparsed
+record or a crash of the checker fails the test.
 
 1.4 Record formats
 ------------------
@@ -273,17 +297,18 @@ checks. Each is also compared with the bit-accurate model.
      - lanes up to three clocks early, ``LANE_DELAY`` set, lead 3
      - SNDR at least 50 dB
    * - ``target1_accuracy``
-     - paper vectors, ten tones, auto with six aGSI iterations, 3,000 clocks
-       to converge, then 4,096 beats
+     - noisy plant, paper vectors, ten tones, auto with six aGSI iterations,
+       3,000 clocks to converge, then 4,096 beats
      - target 1 by ``check.py``
    * - ``target2_convergence``
      - 32 fixed seeds of mismatch in [-0.1, 0.1], band-limited noise,
        Msigma 7, NLMS mu 1, zeta ``0x432``
      - target 2: live state read after 20,000 sample periods
-   * - ``target3_robustness``
-     - converged as target 1, then 1% of reserved samples replaced by random
-       codes, a 1,000-sample clipping burst and a 5,000-sample tone at
-       ``0.85*pi``
+   * - ``target3_robustness``, ``target3_robustness_seed2`` to
+       ``target3_robustness_seed4``
+     - noisy plant at seeds 1 to 4, converged as target 1, then 1% of
+       reserved samples replaced by random codes, two 1,000-sample clipping
+       bursts and a 5,000-sample tone at ``0.85*pi``
      - target 3: parameters within 1e-3, events flagged and counted, SNDR
        outside the events by ``check.py``
    * - ``target4_latency``
@@ -310,12 +335,37 @@ checks. Each is also compared with the bit-accurate model.
    * - ``guard_divergence``
      - ``MU`` above the NLMS limit, restored after the rollback
      - one rollback, backoff raised and recovered, converged at the end
-   * - ``guard_drift``
-     - slow drift of alpha with the recommended guard settings
-     - no rollback, no return to acquisition, tracking error
+   * - ``guard_drift``, ``guard_drift_noise``
+     - slow drift of alpha, beta and phi with the recommended guard settings,
+       without and with the noisy plant
+     - no rollback, no return to acquisition, tracking error, fewer than 1%
+       of the reserved samples tested in the last 5,500 clocks rejected as
+       outliers
    * - ``guard_reacquire``
      - block valid low for 40 clocks, then every offset steps by 5e-3
      - restart of acquisition without software, convergence
+   * - ``branch_outlier_run``
+     - recommended guard settings with ``REJECT_RESTART`` 0, an offset step
+       of 0.01 that makes every tested slot an outlier for 2,100 clocks, then
+       ``REJECT_RESTART`` 255, a second step of 0.01 after re-acquisition
+     - no restart while it is 0, restart within 40 clocks of the write of
+       255 (the count held at 255), none 1,700 clocks into the second step
+       and one by 1,950 clocks, at least 4,480 outliers (280 a sub-ADC)
+   * - ``branch_backoff``
+     - guard with the relative test and the restart off, window of 128
+       clocks, every reserved sample replaced by a random code for ten
+       windows, then clean samples
+     - ``CNT_FREEZE`` and step backoff after every divergence (1 to 7, then
+       held at 7), backoff down one step a clean window to 0, no further
+       rollback
+   * - ``branch_ref_sat``
+     - timing model, six passes abandoned 5 to 261 clocks after their start,
+       then ``REF_FREQ`` 0x7D00_0000 (``|G_2|`` about 4.4) and ``REF_AMP``
+       2028, so ``u_2`` saturates on about a quarter of the slots, offsets
+       and gains that keep reserved samples inside full scale
+     - live state read every 400 clocks, ``CNT_UPDATE`` equal to the slots
+       from the end of the pass hold to the freeze within 10 clocks,
+       ``CNT_REJ_OVR`` 0
    * - ``est_lms``, ``est_lms_mu05``
      - LMS at ``MU`` 0.2 and 0.5, Msigma 7, four plant seeds of the target 2
        plant
@@ -495,6 +545,10 @@ not reached.
      - ``guard_divergence``
    * - guard clean windows under drift
      - ``guard_drift``
+   * - guard consecutive-outlier count held at 255
+     - ``branch_outlier_run``
+   * - guard step backoff held at 7
+     - ``branch_backoff``
 
 5. Results
 ==========
@@ -512,18 +566,29 @@ figures that the tests measure.
      - Measured
      - Limit
    * - ``target1_accuracy``
-     - SNDR 59.36 dB against 59.54 dB for the double-precision model, worst
-       interleave spur -83.6 dBFS
+     - noisy plant: SNDR 57.83 dB against 58.04 dB for the double-precision
+       model, worst interleave spur -86.5 dBFS
      - 1 dB below the model, -80 dBFS
    * - ``target2_convergence``
      - mean over 32 seeds of the parameter MSE: alpha 8.2e-9, beta 4.1e-8,
        phi 2.5e-8
      - 1e-6
-   * - ``target3_robustness``
-     - largest move of any of the 48 parameters at any update 2.65e-4; 90 of
-       90 replaced samples rejected; 17 over-range rejections and clipped
-       flags in each burst; 305 of 305 tone beats flagged out of band;
-       SNDR outside the events 59.36 dB against 59.46 dB for the model
+   * - ``target3_robustness`` (seed 1)
+     - largest move from the converged mean 5.81e-4; 90 of 90 replaced
+       samples rejected, 7 of 9,486 clean ones; SNDR outside the events
+       57.71 dB against 57.83 dB
+     - 1e-3, every event flagged, 1 dB
+   * - ``target3_robustness_seed2``
+     - 6.76e-4; 98 of 98 replaced rejected, 7 of 9,478 clean; 57.77 dB
+       against 57.76 dB
+     - 1e-3, every event flagged, 1 dB
+   * - ``target3_robustness_seed3``
+     - 6.56e-4; 106 of 106 replaced rejected, 8 of 9,470 clean; 57.42 dB
+       against 57.79 dB
+     - 1e-3, every event flagged, 1 dB
+   * - ``target3_robustness_seed4``
+     - 6.91e-4; 89 of 89 replaced rejected, 2 of 9,487 clean; 57.70 dB
+       against 57.65 dB
      - 1e-3, every event flagged, 1 dB
    * - ``target4_latency``
      - 1,620 beats at 107 cycles over 112 mode settings

@@ -49,9 +49,16 @@ class Timeline:
         return list(self.lines)
 
 
-def to_codes(samples):
-    """Full-scale samples to 12-bit codes, clipped."""
-    return np.clip(np.round(np.asarray(samples) * 2048), -2048, 2047).astype(np.int64)
+def to_codes(samples, noise=0.0, rng=None):
+    """Full-scale samples to 12-bit codes, clipped.
+
+    noise is the rms of white Gaussian noise added ahead of the quantizer, in
+    code LSB, drawn from rng.
+    """
+    samples = np.asarray(samples, dtype=float)
+    if noise:
+        samples = samples + noise / 2048 * rng.standard_normal(samples.shape)
+    return np.clip(np.round(samples * 2048), -2048, 2047).astype(np.int64)
 
 
 def param_word(value):

@@ -29,6 +29,8 @@ SHOWN = 8
 SPUR_LIMIT_DBFS = -80.0
 SNDR_MARGIN_DB = 1.0
 MOVE_LIMIT = 1e-3
+# cycles before the events over which the converged parameter values are taken
+SETTLED_CYCLES = 1024
 PARAM_LSB = 2.0 ** -22
 TUSER_CLIP = 16
 TUSER_REJECT = 34
@@ -204,7 +206,11 @@ def double_model_output(obs, codes, writes, reset_end, first, count, lead, spoil
     """Estimate from the reserved codes and compensate, in double precision.
 
     Reserved samples that the testbench spoiled, and clipped ones, are left
-    out of the estimate, as a perfect guard would.
+    out of the estimate, as a perfect guard would. The estimator runs on to
+    the end of the window. Returns two compensated windows: one with the
+    estimate frozen at the start of the window, and one that takes the
+    running estimate every COMMIT_INTERVAL cycles, as the banks of the design
+    do, together with the estimate at the start of the window.
     """
     from dv.model import double_model as dm
 
@@ -216,16 +222,23 @@ def double_model_output(obs, codes, writes, reset_end, first, count, lead, spoil
     trim_amp = register_trace(writes, reset_end, end, 0x028, 0x8000)
     mu = register_trace(writes, reset_end, end, 0x014, 0x10000)
     zeta = register_trace(writes, reset_end, end, 0x018, 0x432)
+    interval = int(register_trace(writes, reset_end, end, 0x02C, 0)[first - reset_end])
+    interval = interval if 0 < interval < count // 16 else count // 16
     phase = np.zeros(len(cycles), dtype=np.int64)
     phase[1:] = np.cumsum(16 * freq[:-1]) % (1 << 32)
 
+    # Estimate, with a snapshot at the start of every commit interval
+    boundaries = list(range(first, end, interval))
+    snapshots = {}
     strobes = {r[0]: r[3][0] for r in obs if r[2] == "I"}
     gamma = np.zeros((16, 3))
     gains_cache = {}
     for index, cycle in enumerate(cycles):
-        mask = strobes.get(int(cycle), 0)
         block = int(cycle) + lead
-        if not mask or block >= first or block not in codes:
+        while boundaries and block >= boundaries[0]:
+            snapshots[boundaries.pop(0)] = gamma.copy()
+        mask = strobes.get(int(cycle), 0)
+        if not mask or block not in codes:
             continue
         f = int(freq[index])
         if f not in gains_cache:
@@ -239,18 +252,28 @@ def double_model_output(obs, codes, writes, reset_end, first, count, lead, spoil
                 gamma[lane], _ = dm.update(gamma[lane], sigma, gains_cache[f],
                                            trim_amp[index] / 65536.0, theta,
                                            mu[index] / 65536.0, zeta[index] / 2 ** 30)
+    for boundary in boundaries:
+        snapshots[boundary] = gamma.copy()
 
+    # Compensation of each interval with the margin of the stage windows
     margin = 64
-    blocks = range(first - margin, end + margin)
-    y = np.concatenate([codes[b] / 2048.0 for b in blocks])
-    reserved = np.zeros(len(y), dtype=bool)
-    for i, b in enumerate(blocks):
-        mask = strobes.get(b - lead, 0)
-        for lane in range(16):
-            reserved[16 * i + lane] = bool(mask >> lane & 1)
-    out = dm.compensate(y, gamma[:, 0], gamma[:, 1], gamma[:, 2], reserved, filters, "agsi", 6)
-    window = slice(16 * margin, 16 * margin + count)
-    return out[-1][window], gamma
+
+    def compensate(segment_first, segment_end, parameters):
+        blocks = range(segment_first - margin, segment_end + margin)
+        y = np.concatenate([codes[b] / 2048.0 for b in blocks])
+        reserved = np.zeros(len(y), dtype=bool)
+        for i, b in enumerate(blocks):
+            mask = strobes.get(b - lead, 0)
+            for lane in range(16):
+                reserved[16 * i + lane] = bool(mask >> lane & 1)
+        out = dm.compensate(y, parameters[:, 0], parameters[:, 1], parameters[:, 2], reserved,
+                            filters, "agsi", 6)
+        return out[-1][16 * margin:16 * (margin + segment_end - segment_first)]
+
+    frozen = compensate(first, end, snapshots[first])
+    committed = np.concatenate([compensate(b, min(b + interval, end), snapshots[b])
+                                for b in range(first, end, interval)])
+    return frozen, committed, snapshots[first], interval
 
 
 def sndr(ideal, estimate, keep):
@@ -295,15 +318,18 @@ def target_metrics(run_dir, meta, obs):
     if keep.sum() < count // 4:
         raise CheckError("too few samples outside the events for SNDR")
 
-    reference, gamma = double_model_output(obs, codes, writes, reset_end, first, count, lead,
-                                           meta["spoiled"])
+    frozen, reference, gamma, interval = double_model_output(
+        obs, codes, writes, reset_end, first, count, lead, meta["spoiled"])
     sndr_rtl = sndr(truth, observed, keep)
     sndr_ref = sndr(truth, reference, keep)
+    sndr_frozen = sndr(truth, frozen, keep)
     spur_rtl = dm.interleave_spur_dbfs(observed, tones)
     spur_ref = dm.interleave_spur_dbfs(reference, tones)
-    print(f"target metrics over {int(keep.sum())} samples from block {first}:")
-    print(f"  SNDR RTL {sndr_rtl:.2f} dB, double-precision model {sndr_ref:.2f} dB "
-          f"(margin {SNDR_MARGIN_DB} dB)")
+    print(f"target metrics over {int(keep.sum())} samples from block {first}, plant noise "
+          f"{meta.get('noise_lsb', '0')} LSB rms:")
+    print(f"  SNDR RTL {sndr_rtl:.2f} dB, double-precision model {sndr_ref:.2f} dB with its "
+          f"estimate taken every {interval} cycles (margin {SNDR_MARGIN_DB} dB), "
+          f"{sndr_frozen:.2f} dB with it frozen at the first block")
     print(f"  worst interleave spur RTL {spur_rtl:.1f} dBFS, model {spur_ref:.1f} dBFS "
           f"(limit {SPUR_LIMIT_DBFS} dBFS)")
     print(f"  double-model estimate alpha {np.round(gamma[:4, 0], 4)} beta "
@@ -320,20 +346,43 @@ def target_metrics(run_dir, meta, obs):
 # Target 3 from the model's record of the run
 # -----------------------------------------------------------------------------
 def parameter_moves(trace, reference_cycle):
-    """Largest move of each of the 48 parameters from its value in the
-    reference cycle, over every later write, and the number of writes."""
+    """Distances of the 48 parameters from their converged values.
+
+    The converged value of a parameter is its mean over the SETTLED_CYCLES
+    cycles before the reference cycle, because with thermal noise in the plant
+    the state of any single cycle carries the estimator's own jitter. Returns
+    the largest distance of each parameter from it in the reference cycle and
+    at every later write, the largest distance inside the averaging span, the
+    largest move from the state of the reference cycle, and the number of
+    later writes.
+    """
     state = np.zeros((3, 16), dtype=np.int64)
     writes = sorted(trace["writes"])
     index = 0
-    while index < len(writes) and writes[index][0] < reference_cycle:
-        _, field, k, value = writes[index]
-        state[field][k] = value
-        index += 1
+
+    def apply_until(cycle):
+        nonlocal index
+        while index < len(writes) and writes[index][0] < cycle:
+            _, field, k, value = writes[index]
+            state[field][k] = value
+            index += 1
+
+    span_start = reference_cycle - SETTLED_CYCLES
+    settled = np.zeros((SETTLED_CYCLES, 3, 16))
+    for offset in range(SETTLED_CYCLES):
+        apply_until(span_start + offset)
+        settled[offset] = state
+    apply_until(reference_cycle)
+    converged = settled.mean(axis=0)
+    spread = np.abs(settled - converged).max(axis=0)
     reference = state.copy()
-    moves = np.zeros((3, 16), dtype=np.int64)
+    moves = np.abs(reference - converged)
+    snapshot = np.zeros((3, 16))
     for _, field, k, value in writes[index:]:
-        moves[field][k] = max(moves[field][k], abs(value - reference[field][k]))
-    return moves * PARAM_LSB, len(writes) - index
+        moves[field][k] = max(moves[field][k], abs(value - converged[field][k]))
+        snapshot[field][k] = max(snapshot[field][k], abs(value - reference[field][k]))
+    return (moves * PARAM_LSB, spread * PARAM_LSB, snapshot * PARAM_LSB,
+            len(writes) - index)
 
 
 def robustness(meta, obs, traces):
@@ -348,15 +397,18 @@ def robustness(meta, obs, traces):
 
     # Every parameter at every write
     reference_cycle = int(meta["reference_state"], 16) - start
-    moves, writes = parameter_moves(trace, reference_cycle)
+    moves, spread, snapshot, writes = parameter_moves(trace, reference_cycle)
     worst = moves.max()
     field, lane = np.unravel_index(np.argmax(moves), moves.shape)
     names = ("alpha", "beta", "phi")
     updates = sum(1 for entry in trace["tests"] if entry[0] >= reference_cycle and not entry[6])
-    print(f"target 3: largest parameter move {worst:.3e} ({names[field]} of sub-ADC {lane}) "
-          f"over {updates} accepted updates ({writes} changed values), limit "
-          f"{MOVE_LIMIT:.0e}; largest alpha "
-          f"{moves[0].max():.3e}, beta {moves[1].max():.3e}, phi {moves[2].max():.3e}")
+    print(f"target 3: largest parameter move {worst:.3e} from the converged mean "
+          f"({names[field]} of sub-ADC {lane}) over {updates} accepted updates ({writes} "
+          f"changed values), limit {MOVE_LIMIT:.0e}; largest alpha {moves[0].max():.3e}, beta "
+          f"{moves[1].max():.3e}, phi {moves[2].max():.3e}")
+    print(f"target 3: before the events the state stays within {spread.max():.3e} of the "
+          f"mean of its last {SETTLED_CYCLES} cycles; largest move from the state of the "
+          f"reference cycle {snapshot.max():.3e}")
     if worst > MOVE_LIMIT:
         failures.append(f"parameter move {worst:.3e} above {MOVE_LIMIT:.0e}")
 
@@ -386,6 +438,10 @@ def robustness(meta, obs, traces):
           f"{len(accepted_ae)} accepted (largest |e| "
           f"{max(accepted_ae) if accepted_ae else 0.0:.3e}), {unflagged} rejected without "
           "the reject flag on their beat")
+    clean = [entry for entry in trace["tests"] if entry[1] >= reference_cycle
+             and 16 * (entry[1] + start - 2) + entry[2] not in meta["spoiled"]]
+    print(f"target 3: {sum(1 for entry in clean if entry[6])} of {len(clean)} clean reserved "
+          "samples rejected as outliers")
     if not spoiled:
         failures.append("no reserved sample was replaced")
     if rejected < above:

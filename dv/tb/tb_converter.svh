@@ -31,10 +31,16 @@ class tb_converter;
   longint burst_end[$];
   real burst_gain[$];
 
+  // Thermal noise at the sub-ADC input, full-scale rms
+  real noise_rms;
+  tb_rng noise_rng;
+
   function new();
     clear_mismatch();
     bandwidth    = 0;
     drift_origin = 0;
+    noise_rms    = 0.0;
+    noise_rng    = new(0);
     foreach (lane_early[k]) lane_early[k] = 0;
   endfunction
 
@@ -198,8 +204,56 @@ class tb_converter;
     return sum * burst_scale(n);
   endfunction
 
-  // 12-bit code with over-range
+  // ---------------------------------------------------------------------------
+  // Thermal noise and quantization
+  // ---------------------------------------------------------------------------
+  function void thermal_noise(real rms, longint unsigned seed);
+    noise_rms = rms;
+    noise_rng = new(seed);
+  endfunction
+
+  // Unit normal draw, Box-Muller
+  function real gaussian(tb_rng rng);
+    real radius = $sqrt(-2.0 * $ln(1.0 - rng.uniform()));
+    return radius * $cos(2.0 * PI * rng.uniform());
+  endfunction
+
+  // Code of every plant sample, reserved ones included
   function void quantize(real v, output logic [ADC_W-1:0] code, output logic ovr);
+    real noisy = v;
+    if (noise_rms > 0.0) noisy += noise_rms * gaussian(noise_rng);
+    code_of(noisy, code, ovr);
+  endfunction
+
+  // Ideal converter on the input over samples [0, count), without and with
+  // noise of the given rms from its own generator, so the plant's draws are
+  // left alone
+  function void ideal_sndr(longint count, real rms, longint unsigned seed, output real clean_db,
+                           output real noisy_db, output real drawn_rms);
+    tb_rng rng = new(seed);
+    real power = 0.0;
+    real clean_error = 0.0;
+    real noisy_error = 0.0;
+    real drawn = 0.0;
+    logic [ADC_W-1:0] code;
+    logic ovr;
+    for (longint n = 0; n < count; n++) begin
+      real x = ideal(n);
+      real z = rms * gaussian(rng);
+      power += x * x;
+      drawn += z * z;
+      code_of(x, code, ovr);
+      clean_error += (real'($signed(code)) / 2048.0 - x) ** 2;
+      code_of(x + z, code, ovr);
+      noisy_error += (real'($signed(code)) / 2048.0 - x) ** 2;
+    end
+    clean_db  = 10.0 * $log10(power / clean_error);
+    noisy_db  = 10.0 * $log10(power / noisy_error);
+    drawn_rms = $sqrt(drawn / real'(count));
+  endfunction
+
+  // 12-bit code with over-range
+  function void code_of(real v, output logic [ADC_W-1:0] code, output logic ovr);
     real scaled = $floor(v * 2048.0 + 0.5);
     ovr = 0;
     if (scaled > 2047.0) begin

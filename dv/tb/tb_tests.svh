@@ -199,6 +199,9 @@ task automatic run_test();
     "guard_divergence":    test_guard_divergence();
     "guard_drift":         test_guard_drift();
     "guard_reacquire":     test_guard_reacquire();
+    "branch_outlier_run":  test_branch_outlier_run();
+    "branch_backoff":      test_branch_backoff();
+    "branch_ref_sat":      test_branch_ref_sat();
     default: begin
       if (estimator_test(test_name)) run_estimator_test(test_name);
       else begin
@@ -529,9 +532,12 @@ task automatic test_valid_gap();
   finish();
 endtask
 
-// Bandwidth mismatch of the method paper, section VI-B, with its equalizer
+// Bandwidth mismatch of the method paper, section VI-B, with its equalizer.
+// The estimator converges in auto mode first. The plant's own parameters are
+// then loaded by hand, so that the second SNDR shows the compensation and the
+// equalizer without the estimator's residual error.
 task automatic test_bandwidth();
-  env.budget = 6000;
+  env.budget = 9000;
   env.conv.bandwidth = 1;
   env.conv.paper_vectors();
   env.conv.multitone(0.95);
@@ -545,7 +551,24 @@ task automatic test_bandwidth();
   apb_write(REG_CTRL, ctrl_word(MODE_FREEZE, 1));
   tick(40);
   expect_converged(1.0e-6, "bandwidth");
+  $display("estimated parameters:");
   expect_sndr(50.0);
+
+  // Plant parameters through the manual bank
+  apb_write(REG_CTRL, ctrl_word(MODE_MANUAL, 1));
+  stage_parameters();
+  apb_write(REG_CMD, 1 << CMD_COMMIT);
+  tick(200);
+  env.sb.sndr_from    = env.cycle;
+  env.sb.signal_power = 0.0;
+  env.sb.error_power  = 0.0;
+  env.sb.sndr_samples = 0;
+  tick(1200);
+
+  // 1 dB below the double-precision model of this case, 59.8 dB
+  // (Merak-TIADC Convergence Study, section 11)
+  $display("plant parameters:");
+  expect_sndr(58.8);
   finish();
 endtask
 
@@ -757,6 +780,7 @@ task automatic test_target1_accuracy();
   env.budget = 12000;
   env.conv.paper_vectors();
   env.conv.multitone(0.95);
+  plant_noise("target 1");
   start();
   setup_reference(7);
   apb_write(REG_COMMIT_INTERVAL, 128);
@@ -842,3 +866,4 @@ endtask
 
 `include "tb_tests_estimator.svh"
 `include "tb_tests_guard.svh"
+`include "tb_tests_branches.svh"

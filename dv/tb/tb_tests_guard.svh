@@ -6,17 +6,50 @@
 // Helpers
 // -----------------------------------------------------------------------------
 // Settings recommended for the robustness case (Estimator specification,
-// section 7.10); a shorter watchdog window keeps the directed tests short
+// section 7.10); a shorter watchdog window keeps the directed tests short.
+// +outlier_mult= and +outlier_floor= (hexadecimal) replace the two residual
+// test settings for comparison runs.
 task automatic guard_settings(int window = 32'h400);
+  bit [31:0] mult = 32'h0000_0060;
+  bit [31:0] floor = 32'h0000_0C00;
+  void'($value$plusargs("outlier_mult=%h", mult));
+  void'($value$plusargs("outlier_floor=%h", floor));
   apb_write(REG_GUARD_CTRL, 32'h0000_0002);
-  apb_write(REG_OUTLIER_MULT, 32'h0000_0040);
-  apb_write(REG_OUTLIER_FLOOR, 32'h0000_0800);
+  apb_write(REG_OUTLIER_MULT, mult);
+  apb_write(REG_OUTLIER_FLOOR, floor);
   apb_write(REG_OUTLIER_CEIL, 32'h0010_0000);
   apb_write(REG_ACQ_EXIT, 32'h0000_0800);
   apb_write(REG_OOB_THRESH, 32'h0000_4E20);
   apb_write(REG_WDOG_MULT, 32'h0000_0040);
   apb_write(REG_WDOG_WINDOW, window);
   apb_write(REG_REJECT_RESTART, 32'h0000_0008);
+endtask
+
+// Thermal noise of the noisy plant (Verification Plan, section 1.1) on every
+// sample from cycle 0, with its own generator seeded by +seed=; +noise_lsb=
+// sets another level. The ideal converter's loss at this level is measured on
+// the test input and must stay within 1 dB.
+localparam real THERMAL_NOISE_LSB = 0.14;
+
+task automatic plant_noise(string what);
+  longint unsigned seed = 1;
+  real level = THERMAL_NOISE_LSB;
+  real clean_db, noisy_db, drawn;
+  void'($value$plusargs("seed=%d", seed));
+  void'($value$plusargs("noise_lsb=%f", level));
+  env.conv.thermal_noise(level / 2048.0, seed + 2000);
+  env.conv.ideal_sndr(65536, level / 2048.0, seed + 3000, clean_db, noisy_db, drawn);
+  env.rec.note($sformatf("noise_lsb %.4f", level));
+  $display("%s: thermal noise %.3f LSB rms, seed %0d, drawn %.4f LSB rms", what, level, seed,
+           drawn * 2048.0);
+  $display("%s: ideal converter SNDR %.2f dB noiseless, %.2f dB noisy, loss %.2f dB (limit 1 dB)",
+           what, clean_db, noisy_db, clean_db - noisy_db);
+  if (clean_db - noisy_db > 1.0)
+    env.error($sformatf("%s: thermal noise costs the ideal converter %.2f dB", what,
+                        clean_db - noisy_db));
+  if (magnitude(drawn * 2048.0 - level) > 0.05 * level)
+    env.error($sformatf("%s: noise drawn at %.4f LSB rms, set to %.4f", what, drawn * 2048.0,
+                        level));
 endtask
 
 task automatic read_counter(bit [11:0] addr, output longint value);
@@ -136,6 +169,7 @@ task automatic test_target3_robustness();
   env.budget = 9000;
   env.conv.paper_vectors();
   env.conv.multitone(0.95);
+  plant_noise("target 3");
   start();
   guard_settings();
   setup_reference(7);
@@ -359,10 +393,11 @@ task automatic test_guard_divergence();
 endtask
 
 // -----------------------------------------------------------------------------
-// Slow drift never trips the watchdog
+// Slow drift never trips the watchdog, and clean samples pass the residual
+// test. A code that steps by one LSB under drift gives |e| of about one LSB.
 // -----------------------------------------------------------------------------
 task automatic test_guard_drift();
-  longint count;
+  longint count, rejected_start, rejected_end, updates_start, updates_end, tested;
   env.budget = 9000;
   env.conv.paper_vectors();
   env.conv.multitone(0.95);
@@ -371,6 +406,7 @@ task automatic test_guard_drift();
     env.conv.beta_drift[k]  = 3.0e-8;
     env.conv.phi_drift[k]   = (k % 3 == 0 ? -1.0 : 1.0) * 2.0e-8;
   end
+  if ($test$plusargs("noise_lsb")) plant_noise("drift");
   start();
   guard_settings(256);
   setup_reference(7);
@@ -379,7 +415,18 @@ task automatic test_guard_drift();
   tick(2000);
   expect_acquisition(0, "drift");
   apb_write(REG_IRQ_STATUS, 32'hFF);
+  read_counter(REG_CNT_REJ_OUTLIER, rejected_start);
+  read_counter(REG_CNT_UPDATE, updates_start);
   tick(5500);
+  read_counter(REG_CNT_REJ_OUTLIER, rejected_end);
+  read_counter(REG_CNT_UPDATE, updates_end);
+  tested = rejected_end - rejected_start + updates_end - updates_start;
+  $display("drift: %0d of %0d tested reserved samples rejected as outliers (limit 1%%)",
+           rejected_end - rejected_start, tested);
+  if (tested == 0) env.error("drift: no reserved sample tested");
+  else if (100 * (rejected_end - rejected_start) > tested)
+    env.error($sformatf("drift: %0d of %0d clean reserved samples rejected as outliers",
+                        rejected_end - rejected_start, tested));
   read_counter(REG_CNT_FREEZE, count);
   if (count != 0) env.error($sformatf("drift: %0d watchdog rollbacks", count));
   else env.cover_hit("guard clean windows under drift");

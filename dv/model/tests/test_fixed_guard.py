@@ -30,9 +30,14 @@ COUNTERS = {"rej_outlier": 0x088, "freeze": 0x094, "oob": 0x09C, "update": 0x0A0
 LSB = 2.0 ** -22
 
 # Recommended settings of the robustness case
-GUARD_SETTINGS = [(0x04C, 0x2), (0x050, 0x40), (0x054, 0x800), (0x058, 0x100000),
+GUARD_SETTINGS = [(0x04C, 0x2), (0x050, 0x60), (0x054, 0xC00), (0x058, 0x100000),
                   (0x05C, 0x800), (0x060, 0x4E20), (0x064, 0x40), (0x068, 0x400),
                   (0x06C, 0x8)]
+REG_OUTLIER_MULT = 0x050
+REG_OUTLIER_FLOOR = 0x054
+
+# Thermal noise of the testbench's noisy plant, code LSB rms
+THERMAL_NOISE_LSB = 0.14
 
 
 def signed32(value):
@@ -48,12 +53,14 @@ class GuardRun:
 
     steps maps a block to (alpha, beta, phi) in force from it, spoil maps a
     block to {lane: code} for reserved samples replaced, gaps holds blocks
-    with valid low and probes maps a block to a register read.
+    with valid low and probes maps a block to a register read. drift holds
+    the change of alpha, beta and phi per sample period, sixteen values each,
+    and noise the rms thermal noise of every sample in code LSB.
     """
 
     def __init__(self, blocks, alpha, beta, phi, writes=None, steps=None, spoil=None,
                  gaps=(), probes=None, settings=GUARD_SETTINGS, path_gain=1.0,
-                 path_delay=0.0):
+                 path_delay=0.0, drift=None, noise=0.0, seed=1, ctrl=CTRL_AUTO | CM_REMOVE):
         self.blocks = blocks
         writes = dict(writes or {})
         steps = dict(steps or {})
@@ -69,15 +76,22 @@ class GuardRun:
             cycle += 1
         script[cycle] = (REG_REF_FREQ, REF_FREQ)
         self.ref_block = cycle + 2
-        script[cycle + 1] = (REG_CTRL, CTRL_AUTO | CM_REMOVE)
+        script[cycle + 1] = (REG_CTRL, ctrl)
         script.update(writes)
         self.first = cycle + 2
 
         # Non-reserved samples of each parameter set
         signal = dm.ten_tone()
+        n = np.arange(blocks * 16)
+        rates = np.zeros((3, 16)) if drift is None else np.asarray(drift, dtype=float)
+        ramp = rates[:, n % 16] * n
         sets = {}
         for block, params in steps.items():
-            samples, _ = dm.plant(signal, blocks * 16, *params)
+            if drift is None:
+                samples, _ = dm.plant(signal, blocks * 16, *params)
+            else:
+                a, b_, p = (np.asarray(params[i])[n % 16] + ramp[i] for i in range(3))
+                samples = a + (1 + b_) * signal.at(n - p)
             sets[block] = samples.reshape(blocks, 16)
         order = sorted(sets)
 
@@ -94,12 +108,13 @@ class GuardRun:
             while instant < 16 * (block + 1):
                 lane = instant - 16 * block
                 theta = 2 * np.pi * ((phase + lane * freq) % 2 ** 32) / 2 ** 32
-                clean = 0.5 * path_gain * np.cos(theta - omega * (p[lane] + path_delay))
-                samples[block, lane] = a[lane] + (1 + b_[lane]) * clean
+                now = ramp[:, instant]
+                clean = 0.5 * path_gain * np.cos(theta - omega * (p[lane] + now[2] + path_delay))
+                samples[block, lane] = a[lane] + now[0] + (1 + b_[lane] + now[1]) * clean
                 self.instants.append((block, lane))
                 instant += 7
             phase = (phase + 16 * freq) % 2 ** 32
-        codes = to_codes(samples)
+        codes = to_codes(samples, noise, np.random.default_rng(seed))
         for block, lanes in spoil.items():
             for lane, code in lanes.items():
                 codes[block, lane] = code
@@ -146,6 +161,26 @@ class GuardRun:
             if when < cycle:
                 state[field][k] = value
         return state.T * LSB
+
+    def states(self, first, last):
+        """Estimator state seen in every cycle of [first, last)."""
+        writes = sorted(self.trace["writes"])
+        state = np.zeros((3, 16), np.int64)
+        out = np.zeros((last - first, 16, 3))
+        index = 0
+        for cycle in range(first, last):
+            while index < len(writes) and writes[index][0] < cycle:
+                _, field, k, value = writes[index]
+                state[field][k] = value
+                index += 1
+            out[cycle - first] = state.T * LSB
+        return out
+
+    def clean_tests(self, settle=200):
+        """Residual tests from settle cycles after acquisition ended, as
+        (cycle, T0, lane, ae, limit, acq, outlier)."""
+        exit_cycle = self.trace["acq"].index(0)
+        return [entry for entry in self.trace["tests"] if entry[0] > exit_cycle + settle]
 
 
 def short_window(window=256):
@@ -305,6 +340,63 @@ def test_slow_drift_keeps_watchdog_quiet():
     assert len(run.trace["windows"]) >= 8
     assert not any(window[3] for window in run.trace["windows"])
     assert run.counters["freeze"] == 0
+
+
+# -----------------------------------------------------------------------------
+# Drifting and noisy plants
+# -----------------------------------------------------------------------------
+def drift_rates():
+    """Drift per sample period of the testbench's drift case."""
+    k = np.arange(16)
+    return np.stack([np.where(k % 2, -4e-8, 4e-8), np.full(16, 3e-8),
+                     np.where(k % 3, 2e-8, -2e-8)])
+
+
+def test_code_steps_under_drift_pass_the_floor():
+    # Without noise the running residual falls far below the quantization
+    # step, so OUTLIER_FLOOR sets the threshold. A reserved code that steps by
+    # one LSB under drift gives |e| of one to two LSB, which a floor of
+    # one LSB rejects at four times the mean.
+    changes = {REG_OUTLIER_MULT: 0x40, REG_OUTLIER_FLOOR: 0x800}
+    one_lsb = [(addr, changes.get(addr, value)) for addr, value in short_window()]
+    old = GuardRun(7500, *paper(), settings=one_lsb, drift=drift_rates(), ctrl=CTRL_AUTO)
+    tests = old.clean_tests()
+    rejected = [entry[3] * LSB * 2048 for entry in tests if entry[6]]
+    assert len(rejected) > 0.02 * len(tests)
+    assert 1.0 <= min(rejected) and max(rejected) < 2.5
+
+    run = GuardRun(7500, *paper(), settings=short_window(), drift=drift_rates(), ctrl=CTRL_AUTO)
+    tests = run.clean_tests()
+    assert len(tests) > 15000
+    assert sum(entry[6] for entry in tests) <= 0.001 * len(tests)
+    assert not any(window[3] for window in run.trace["windows"])
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_noisy_plant_robustness(seed):
+    # Target 3 outliers on the noisy plant: 1 % of reserved samples replaced
+    # from block 2500, parameters held within 1e-3 of their mean over the
+    # 1,024 blocks before
+    rng = np.random.default_rng(100 + seed)
+    blocks, start, span = 6500, 2500, 1024
+    spoil = {}
+    for block in range(start + 10, blocks - 200):
+        for lane in range(16):
+            if (16 * block + lane) % 7 == 0 and rng.random() < 0.01:
+                spoil.setdefault(block, {})[lane] = int(rng.integers(-2048, 2048))
+    run = GuardRun(blocks, *paper(), spoil=spoil, noise=THERMAL_NOISE_LSB, seed=seed,
+                   ctrl=CTRL_AUTO)
+
+    replaced = {(block, lane) for block, lanes in spoil.items() for lane in lanes}
+    clean = [entry for entry in run.clean_tests() if (entry[1] - 2, entry[2]) not in replaced]
+    assert sum(entry[6] for entry in clean) <= 0.005 * len(clean)
+    tested = [entry for entry in run.trace["tests"] if (entry[1] - 2, entry[2]) in replaced]
+    assert len(tested) >= 0.9 * len(replaced)
+    assert all(entry[6] for entry in tested if entry[3] > entry[4] >= 0)
+
+    states = run.states(start - span, blocks)
+    converged = states[:span].mean(axis=0)
+    assert np.abs(states[span:] - converged).max() < 1e-3
 
 
 # -----------------------------------------------------------------------------

@@ -1,0 +1,246 @@
+// =============================================================================
+// tb_tests_branches.svh : directed tests for guard and reference saturations
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Helpers
+// -----------------------------------------------------------------------------
+task automatic read_backoff(output int backoff);
+  bit [31:0] status;
+  apb_read(REG_STATUS, status);
+  backoff = int'(status[9:7]);
+endtask
+
+// Polls STATUS until acquisition is set; returns the cycle of the read
+task automatic wait_acquisition(longint limit, output longint seen_at);
+  bit [31:0] status;
+  seen_at = -1;
+  while (env.cycle < limit) begin
+    apb_read(REG_STATUS, status);
+    if (status[3]) begin
+      seen_at = env.cycle;
+      return;
+    end
+  end
+endtask
+
+// Every offset steps at once; returns the first sample the step reaches
+task automatic offset_step(real step, output longint step_at);
+  foreach (env.conv.alpha[k]) env.conv.alpha[k] += step;
+  step_at = env.cycle;
+endtask
+
+// -----------------------------------------------------------------------------
+// Consecutive-outlier count held at 255
+// -----------------------------------------------------------------------------
+// With the restart off, an offset step makes every tested slot an outlier, so
+// every run[k] passes 255 and stays there. A restart threshold of 255 written
+// afterwards must then restart acquisition at the next outlier. A count that
+// wrapped would sit near 45 and need about 210 more outliers per sub-ADC.
+task automatic test_branch_outlier_run();
+  longint step_at, seen_at, written_at, start_count, end_count;
+  env.budget = 11500;
+  env.conv.paper_vectors();
+  env.conv.multitone(0.95);
+  start();
+  guard_settings();
+  apb_write(REG_REJECT_RESTART, 0);
+  setup_reference(7);
+  apb_write(REG_COMMIT_INTERVAL, 128);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  tick(2500);
+  expect_acquisition(0, "outlier run, before the step");
+  apb_write(REG_IRQ_STATUS, 32'hFF);
+
+  // About 300 outliers on every sub-ADC
+  read_counter(REG_CNT_REJ_OUTLIER, start_count);
+  offset_step(1.0e-2, step_at);
+  for (int i = 0; i < 23; i++) begin
+    tick(90);
+    expect_acquisition(0, $sformatf(
+                       "outlier run, restart off, %0d clocks after the step", env.cycle - step_at));
+  end
+  read_counter(REG_CNT_REJ_OUTLIER, end_count);
+  $display("outlier run: %0d outliers in %0d clocks after the step", end_count - start_count,
+           env.cycle - step_at);
+  if (end_count - start_count < 16 * 280)
+    env.error($sformatf(
+              "outlier run: %0d outliers, fewer than 280 a sub-ADC", end_count - start_count));
+  expect_read(REG_IRQ_STATUS, 0, "outlier run: IRQ_STATUS.ACQUIRE with the restart off",
+              1 << IRQ_ACQUIRE);
+
+  // The held count of 255 meets a threshold of 255 at the next outlier
+  apb_write(REG_REJECT_RESTART, 32'h0000_00FF);
+  written_at = env.cycle;
+  wait_acquisition(written_at + 40, seen_at);
+  if (seen_at < 0) env.error("outlier run: no restart within 40 clocks of REJECT_RESTART 255");
+  else begin
+    $display("outlier run: restart seen %0d clocks after REJECT_RESTART 255", seen_at - written_at);
+    env.cover_hit("guard consecutive-outlier count held at 255");
+  end
+  expect_read(REG_IRQ_STATUS, 1 << IRQ_ACQUIRE, "outlier run: IRQ_STATUS.ACQUIRE after the restart",
+              1 << IRQ_ACQUIRE);
+  expect_counter(REG_CNT_FREEZE, 0, "outlier run: CNT_FREEZE");
+
+  // Acquisition follows the new offsets, and the restart cleared every count
+  tick(2500);
+  expect_acquisition(0, "outlier run, after re-acquisition");
+  read_counter(REG_CNT_UPDATE, start_count);
+  offset_step(1.0e-2, step_at);
+  wait_cycle(step_at + 1700);
+  expect_acquisition(0, "outlier run, 1700 clocks into the second step");
+  wait_acquisition(step_at + 1950, seen_at);
+  if (seen_at < 0) env.error("outlier run: no restart after 255 outliers of the second step");
+  else $display("outlier run: second restart seen %0d clocks after the step", seen_at - step_at);
+  read_counter(REG_CNT_UPDATE, end_count);
+  $display("outlier run: %0d updates written across the second step", end_count - start_count);
+  finish();
+endtask
+
+// -----------------------------------------------------------------------------
+// Step backoff held at 7
+// -----------------------------------------------------------------------------
+// Every reserved sample is replaced by a random code, with the relative test
+// and the restart off, so every window ends in a divergence and a rollback to
+// the same last good copy. Ten divergences raise the backoff to 7 and hold it
+// there, then clean samples bring it down one step a clean window.
+task automatic test_branch_backoff();
+  localparam int DIVERGENCES = 10;
+  localparam int WINDOW = 128;
+  real state[48];
+  longint seen_at, count, clean_at;
+  int backoff, last, expected;
+  bit [31:0] status;
+  env.budget = 7500;
+  env.conv.paper_vectors();
+  env.conv.multitone(0.95);
+  start();
+  guard_settings(WINDOW);
+  apb_write(REG_OUTLIER_MULT, 0);
+  apb_write(REG_REJECT_RESTART, 0);
+  setup_reference(7);
+  apb_write(REG_COMMIT_INTERVAL, 128);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  tick(2000);
+  expect_acquisition(0, "backoff, before the replaced samples");
+  apb_read(REG_STATUS, status);
+  if (!status[6]) env.error("backoff: no valid last good copy before the replaced samples");
+  if (status[9:7] != 0) env.error($sformatf("backoff: %0d before any divergence", status[9:7]));
+
+  env.outlier_rate = 1.0;
+  for (int n = 1; n <= DIVERGENCES; n++) begin
+    wait_counter(REG_CNT_FREEZE, n, env.cycle + 3 * WINDOW, "backoff divergence", seen_at);
+    if (seen_at < 0) break;
+    read_counter(REG_CNT_FREEZE, count);
+    read_backoff(backoff);
+    expected = n < 7 ? n : 7;
+    $display("backoff: divergence %0d seen in cycle %0d, backoff %0d", count, seen_at, backoff);
+    if (count != n) env.error($sformatf("backoff: CNT_FREEZE %0d, expected %0d", count, n));
+    if (backoff != expected)
+      env.error($sformatf("backoff: %0d after divergence %0d, expected %0d", backoff, n, expected));
+    else if (n > 7) env.cover_hit("guard step backoff held at 7");
+    // Clean samples from the middle of the last diverging window, so that
+    // none of the replaced ones is still in the loop after its rollback
+    if (n == DIVERGENCES - 1) begin
+      wait_cycle(seen_at + WINDOW / 2);
+      env.outlier_rate = 0.0;
+    end
+  end
+  env.outlier_rate = 0.0;
+  clean_at = env.cycle;
+  read_state(state);
+  expect_acquisition(0, "backoff, after the divergences");
+
+  // One step down at the end of every clean window, MU/128 to MU
+  last = 7;
+  while (last != 0 && env.cycle < clean_at + 10 * (WINDOW + 1)) begin
+    tick(20);
+    read_backoff(backoff);
+    if (backoff > last || backoff < last - 1)
+      env.error($sformatf("backoff: %0d after %0d during clean windows", backoff, last));
+    if (backoff != last) read_state(state);
+    last = backoff;
+  end
+  if (last != 0) env.error($sformatf("backoff: still %0d after ten clean windows", last));
+  expect_counter(REG_CNT_FREEZE, DIVERGENCES, "backoff: CNT_FREEZE after the clean windows");
+  expect_acquisition(0, "backoff, at the end");
+  finish();
+endtask
+
+// -----------------------------------------------------------------------------
+// Reference terms at the 23-bit limit
+// -----------------------------------------------------------------------------
+// Near the Nyquist frequency |G_2| of the timing model is about 4.4, so a
+// reference of 0.99 of full scale drives u_2 past |u_l| < 4 on about a quarter
+// of the slots. The offsets and gains keep every reserved sample inside full
+// scale, so no slot is lost to over-range. Before the last reference, six
+// passes are abandoned between 5 and 261 clocks after their start, so a
+// response left from an abandoned pass would show in the updates. The live
+// state is read back every 400 clocks for the model comparison.
+task automatic test_branch_ref_sat();
+  localparam bit [31:0] FREQ = 32'h7D00_0000;
+  localparam int REF_AMP = 2028;
+  localparam int PASS_HOLD = 272;
+  bit [31:0] abandoned[6] = '{
+      32'h7F80_0000,
+      32'h6E80_0000,
+      32'h8000_0000,
+      32'h7500_0000,
+      32'h3400_0000,
+      32'h7C00_0000
+  };
+  int spacing[6] = '{5, 77, 150, 259, 260, 261};
+  real state[48];
+  real ma, mb, mp;
+  longint start_count, end_count, ref_at, freeze_at, low, high, at;
+  tb_apb_request req;
+  env.budget = 5500;
+  env.conv.paper_vectors();
+  foreach (env.conv.alpha[k]) begin
+    env.conv.alpha[k] = 0.25 * env.conv.alpha[k];
+    env.conv.beta[k]  = -0.05;
+  end
+  env.conv.multitone(0.95);
+  start();
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  setup_reference_at(7, FREQ, REF_AMP);
+
+  // Abandoned passes, each REF_FREQ write a set number of clocks after the
+  // one before, and the last one back to FREQ
+  at = env.cycle + 4;
+  foreach (abandoned[i]) begin
+    void'(env.apb.post(1, REG_REF_FREQ, abandoned[i], 4'hF, at));
+    at += spacing[i];
+  end
+  req = env.apb.post(1, REG_REF_FREQ, FREQ, 4'hF, at);
+  while (!req.done) tick();
+  ref_at = env.cycle;
+  read_counter(REG_CNT_UPDATE, start_count);
+  for (int i = 0; i < 6; i++) begin
+    tick(400);
+    read_state(state);
+  end
+  apb_write(REG_CTRL, ctrl_word(MODE_FREEZE));
+  freeze_at = env.cycle;
+  tick(40);
+  read_counter(REG_CNT_UPDATE, end_count);
+  expect_counter(REG_CNT_REJ_OVR, 0, "reference at the limit: CNT_REJ_OVR");
+  live_error(ma, mb, mp, 1);
+  $display("reference at %h: %0d updates, mean-square error alpha %.3e beta %.3e phi %.3e", FREQ,
+           end_count - start_count, ma, mb, mp);
+
+  // Every slot from the end of the pass hold to the freeze updates, 16 in
+  // seven clocks, and the slots still in the loop at the first read may add
+  // up to 40
+  low  = (freeze_at - ref_at - PASS_HOLD - 10) * 16 / 7;
+  high = (freeze_at - ref_at - PASS_HOLD + 10) * 16 / 7 + 40;
+  if (end_count - start_count < low || end_count - start_count > high)
+    env.error($sformatf(
+              "reference at %h: %0d updates, expected %0d to %0d",
+              FREQ,
+              end_count - start_count,
+              low,
+              high
+              ));
+  finish();
+endtask

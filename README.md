@@ -61,9 +61,9 @@ target named beside it. Targets are the customer's requirements.
 
 | Item | Requirement | Measured | Make target |
 |---|---|---|---|
-| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | SNDR 59.36 dB against 59.54 dB, worst spur -83.6 dBFS | `make test T=top.target1_accuracy` |
+| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | with 0.14 LSB rms thermal noise, SNDR 57.83 dB against 58.04 dB, worst spur -86.5 dBFS | `make test T=top.target1_accuracy` |
 | Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` |
-| Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB of target 1 | largest move 2.65e-4 over all 48 parameters at every update, 90 of 90 replaced samples rejected, both clipping bursts and every tone beat flagged, SNDR 59.36 dB against 59.46 dB | `make test T=top.target3_robustness` |
+| Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB of target 1 | with 0.14 LSB rms thermal noise at four seeds, worst seed 4 for parameters (largest move 6.91e-4 from the converged mean), worst seed 3 for SNDR (57.42 dB against 57.79 dB), every replaced sample rejected, both clipping bursts and every tone beat flagged | `make test T='top.target3_robustness*'` |
 | Target 4, latency | fixed, at most 120 cycles with six iterations | 107 cycles in all 112 mode settings tried | `make test T=top.target4_latency` |
 | Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response of every top-level test | `make test` |
 | Block-parallel form | within 1 dB of the sequential aGSI | 60.9 dB against 61.1 dB in the target 1 case, worst shortfall 0.4 dB over Msigma 7, 9, 11, 63 | `make study` |

@@ -102,6 +102,7 @@ help:
 	@echo "targets: venv lint format test elab coeffs-check study synth-stage synth pnr"
 	@echo "         synth-unit synth-unit-sta synth-stage-sta synth-stage-hold synth-glue synth-table"
 	@echo "         mutants-draw mutants coverage formal clean   (ci = lint test elab formal mutants coverage)"
+	@echo "         gate gate-reset gate-reset-break   (outside ci)"
 
 # -----------------------------------------------------------------------------
 # Python environment
@@ -588,3 +589,8 @@ coverage: $(VENV_STAMP)
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/ci $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal \
 	  $(BUILD)/coverage
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation, outside ci
+# -----------------------------------------------------------------------------
+include dv/gate/gate.mk

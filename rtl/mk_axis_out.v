@@ -136,9 +136,16 @@ module mk_axis_out (
     end
   end
 
+  // TUSER of the offer register is reset, so the port is known from reset to
+  // the first beat. TDATA and the second register need no reset.
   always @(posedge clk) begin
-    offer_beat_reg  <= offer_beat_next;
-    second_beat_reg <= second_beat_next;
+    if (!rst_n) begin
+      offer_beat_reg[BEAT_W-1:DATA_W] <= {TUSER_W{1'b0}};
+    end else begin
+      offer_beat_reg[BEAT_W-1:DATA_W] <= offer_beat_next[BEAT_W-1:DATA_W];
+    end
+    offer_beat_reg[DATA_W-1:0] <= offer_beat_next[DATA_W-1:0];
+    second_beat_reg            <= second_beat_next;
   end
 
   // ---------------------------------------------------------------------------

@@ -1,0 +1,122 @@
+// =============================================================================
+// tb_gate_reset.v : X-start reset check of one unit netlist
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_gate_reset;
+
+  localparam integer PERIOD = 10;
+  localparam integer MAX_REPORTS = 40;
+
+  reg     clk;
+  reg     rst_n;
+  reg     x_inputs;
+  integer seed;
+  integer errors;
+  integer reports;
+  integer unknown_probes;
+  integer cycle;
+
+  // ---------------------------------------------------------------------------
+  // Probe of one output
+  // ---------------------------------------------------------------------------
+  // Each probe passes the XOR reduction of its port or bit, which is X when
+  // any bit is X or Z.
+  task probe;
+    input [8*160-1:0] name;
+    input parity;
+    begin
+      if (parity === 1'bx) begin
+        unknown_probes = unknown_probes + 1;
+        if (cycle >= 0) begin
+          errors = errors + 1;
+          if (reports < MAX_REPORTS) begin
+            $display("ERROR: %0s unknown in cycle %0d after reset", name, cycle);
+            reports = reports + 1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Unit under test
+  // ---------------------------------------------------------------------------
+  // gate_unit.vh is written by dv/gate/gate.py from dv/gate/reset_ports.txt
+  // and the netlist. It declares the port nets, instantiates the netlist as
+  // dut and holds the tasks drive_inputs, probe_all (checked outputs) and
+  // probe_state (every flop whose D pin is driven by a gate with a reset
+  // input).
+  `include "gate_unit.vh"
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  integer reset_cycles;
+  integer check_cycles;
+  integer edge_count;
+  integer total_edges;
+  integer start_unknown;
+
+  initial begin
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 4;
+    if (!$value$plusargs("check_cycles=%d", check_cycles)) check_cycles = 128;
+    x_inputs = $test$plusargs("x_inputs");
+    seed = 1;
+    errors = 0;
+    reports = 0;
+    cycle = -1;
+
+    clk = 1'b0;
+    rst_n = 1'b0;
+    drive_inputs;
+
+    // The flops of the cell models and the macro words start unknown. A run
+    // in which no output or some reset flop is known before the first edge
+    // proves nothing.
+    #(PERIOD / 2 - 2);
+    unknown_probes = 0;
+    probe_all;
+    start_unknown = unknown_probes;
+    if (start_unknown == 0) begin
+      $display("ERROR: no probe is unknown before the first clock edge, so the start is not X");
+      errors = errors + 1;
+    end
+    unknown_probes = 0;
+    probe_state;
+    if (unknown_probes != STATE_PROBES) begin
+      $display("ERROR: %0d of %0d reset flops are known before the first clock edge",
+               STATE_PROBES - unknown_probes, STATE_PROBES);
+      errors = errors + 1;
+    end
+
+    total_edges = reset_cycles + check_cycles;
+    for (edge_count = 0; edge_count < total_edges; edge_count = edge_count + 1) begin
+      #2 clk = 1'b1;
+      #1;
+      if (edge_count == reset_cycles - 1) rst_n = 1'b1;
+      drive_inputs;
+      #(PERIOD / 2 - 1) clk = 1'b0;
+      #(PERIOD / 2 - 2);
+      if (edge_count >= reset_cycles - 1) begin
+        cycle = edge_count - reset_cycles + 1;
+        unknown_probes = 0;
+        probe_all;
+
+        // Reset flops are checked only as reset ends, because some of them
+        // load data registers, which are not reset, in the next cycles.
+        if (cycle == 0) probe_state;
+      end
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED: %0d of %0d outputs X at the start, %0d reset flops", start_unknown,
+               PROBES, STATE_PROBES);
+    end else begin
+      $display("TEST FAILED: %0d unknown probe samples after reset", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -101,6 +101,7 @@ ci:
 help:
 	@echo "targets: venv lint format test elab coeffs-check study synth-stage synth pnr"
 	@echo "         synth-unit synth-unit-sta synth-stage-sta synth-stage-hold synth-glue synth-table"
+	@echo "         pnr-unit pnr-table"
 	@echo "         mutants-draw mutants coverage formal clean   (ci = lint test elab formal mutants coverage)"
 	@echo "         gate gate-reset gate-reset-break   (outside ci)"
 
@@ -300,8 +301,6 @@ ORFS_STAGE = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(BUILD)/syn/stage) DESIGN_NAME=mk_gsi_stage \
   SYN_FILE_LIST=$(STAGE_LIST) ABC_AREA=1 \
   SYNTH_CANONICALIZE_TCL=$(abspath syn/stage/hierarchy.tcl)
-ORFS_PNR   = $(ORFS) DESIGN_CONFIG=$(abspath syn/stage/config.mk) \
-  WORK_HOME=$(abspath $(BUILD)/syn/pnr)
 
 # run_sta: time a synthesized netlist at one corner and write a report
 #   $(1) flow command, $(2) top module, $(3) report file,
@@ -550,15 +549,8 @@ synth:
 	$(MAKE) --no-print-directory synth-table SYNTH_STEP_TIMES=$(SYNTH_LOG) || status=1; \
 	exit $$status
 
-# The reduced stage is timed after synthesis, before the layout steps start.
-pnr:
-	@$(call require_tools,$(YOSYS) $(STA))
-	@$(call require_files,$(STAGE_LIST) $(FLOW_HOME)/Makefile)
-	@mkdir -p $(BUILD)/syn
-	$(ORFS_PNR) synth
-	@$(call run_sta,$(ORFS_PNR),mk_gsi_stage,$(BUILD)/syn/pnr_synth_report.txt)
-	@sed -n '1,/^Startpoint/p' $(BUILD)/syn/pnr_synth_report.txt | sed '$$d'
-	$(ORFS_PNR)
+
+include syn/pnr.mk
 
 # -----------------------------------------------------------------------------
 # Mutation testing
@@ -587,7 +579,7 @@ coverage: $(VENV_STAMP)
 	  --python $(VENV_PYTHON) --jobs $(JOBS) --from $(BUILD)/ci/test
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/ci $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal \
+	rm -rf $(BUILD)/pnr $(BUILD)/lint $(BUILD)/elab $(BUILD)/ci $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal \
 	  $(BUILD)/coverage
 
 # -----------------------------------------------------------------------------

@@ -107,7 +107,14 @@ mutants and coverage, and it is the command that continuous integration runs.
      - collects the unit figures into ``build/syn/synth_table.txt``
      - no
    * - ``pnr``
-     - stock layout flow on the reduced stage
+     - every unit through the stock layout flow, one run at a time
+       (section 7)
+     - no
+   * - ``pnr-unit RUN=<run>``
+     - one layout run and its corner report
+     - no
+   * - ``pnr-table``
+     - collects ``build/pnr/pnr_table.txt``
      - no
    * - ``gate``
      - Verilator, unit netlists in ``mk_top``, every beat compared with the
@@ -721,7 +728,7 @@ added the corner report.
      - +174.6 ps
      - +39.2 ps
      - 0
-     - 2 h 5 min, 9.5 GB
+     - 2 h 4 min, 9.5 GB
    * - ``mk_ingest``
      - 6,660
      - 939 um2
@@ -750,8 +757,11 @@ The runs below were not made in the session, or cannot be made yet.
    * - Unit
      - Cells after synthesis
      - Reason
-   * - ``mk_axis_out``, ``mk_calsched``, ``mk_regs``
-     - 3,025, 9,809, 28,042
+   * - ``mk_axis_out``
+     - 3,025
+     - first attempt stopped in the clock tree step (below)
+   * - ``mk_calsched``, ``mk_regs``
+     - 9,809, 28,042
      - whole-unit runs of ``make pnr`` not yet made
    * - ``mk_gsi_pass1``, ``mk_gsi_pass2``, ``mk_gsi_agsi``
      - 59,867, 56,153, 96,707
@@ -765,9 +775,17 @@ The runs below were not made in the session, or cannot be made yet.
      - 109
      - its cells sit between the units, which the flow has no abstracts of
 
-The register-file macros of ``mk_axis_out`` and ``mk_calsched`` have not been
-placed by a finished run, so the halo and the hold repair at the macro pins
-of ``mk_calsched`` (+1.4 ps after synthesis) are not yet shown.
+In ``mk_axis_out`` the macro placer placed the five register-file macros
+with a halo of 2 um on every side. After the clock tree, hold at the
+write-data pins of the macros was -189.6 ps at 456 endpoints, against
++10.7 ps with ideal clocks after synthesis. The clock tree drives the ten
+macro clock pins from their own branch, with an average sink wire of 94 um
+against 36 um for the flops, and its latency balancing inserted no delay
+buffer. Hold repair inserted 871 buffers, reached -127.1 ps and stopped at
+the buffer limit of the flow (``RSZ-0060``), which fails the step. Hold at
+macro pins is therefore not yet repaired by the flow, and the run of
+``mk_calsched`` (+1.4 ps at a macro pin after synthesis) is expected to meet
+the same skew.
 
 8. Mutation Testing
 ===================

@@ -1,0 +1,62 @@
+# =============================================================================
+# pnr.mk : layout of every unit with the stock flow
+# =============================================================================
+# Included by the Makefile, which defines ORFS, BUILD, PYTHON and the
+# require_tools and require_files helpers.
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# A run named after a unit lays out the whole unit from rtl/<unit>.f with
+# syn/config.mk. A run with a config of its own in syn/pnr/ lays out a unit at
+# reduced parameters or a kept sub-module, and that config includes
+# syn/config.mk. Runs go one after the other to bound the memory.
+PNR_WHOLE    := mk_ingest mk_axis_out mk_calsched mk_ogcorr mk_regs
+PNR_REDUCED  := $(sort $(basename $(notdir $(wildcard syn/pnr/*.mk))))
+PNR_RUNS     ?= $(PNR_WHOLE) $(PNR_REDUCED)
+PNR_HOME      = $(BUILD)/pnr
+PNR_TABLE     = $(PNR_HOME)/pnr_table.txt
+RUN          ?=
+
+pnr_config    = $(if $(wildcard syn/pnr/$(1).mk),syn/pnr/$(1).mk,syn/config.mk)
+
+# The memory limit is raised above the cosine table, which the flow counts as
+# a memory although it maps it to gates, as in make synth-unit.
+ORFS_LAYOUT   = $(ORFS) DESIGN_CONFIG=$(abspath $(call pnr_config,$(1))) \
+  WORK_HOME=$(abspath $(PNR_HOME)/$(1)) SYNTH_MEMORY_MAX_BITS=40000 \
+  $(if $(wildcard syn/pnr/$(1).mk),,DESIGN_NAME=$(1) SYN_FILE_LIST=rtl/$(1).f)
+
+.PHONY: pnr pnr-unit pnr-table
+
+# -----------------------------------------------------------------------------
+# One run
+# -----------------------------------------------------------------------------
+# The flow runs to its final report and GDS, then syn/pnr/corner_slack.tcl
+# reads the routed database with the extracted parasitics and reports setup
+# and hold at each corner on its own.
+pnr-unit:
+	@test -n "$(RUN)" || { echo "ERROR: set RUN=<unit or syn/pnr config name>"; exit 1; }
+	@$(call require_tools,$(YOSYS) openroad klayout)
+	@$(call require_files,$(FLOW_HOME)/Makefile $(call pnr_config,$(RUN)) \
+	  $(if $(wildcard syn/pnr/$(RUN).mk),,rtl/$(RUN).f))
+	@mkdir -p $(PNR_HOME)/$(RUN)
+	$(call ORFS_LAYOUT,$(RUN)) finish > $(PNR_HOME)/$(RUN)/run.log 2>&1 || \
+	  { tail -n 20 $(PNR_HOME)/$(RUN)/run.log; \
+	    echo "ERROR: layout of $(RUN) failed, see $(PNR_HOME)/$(RUN)/run.log"; exit 1; }
+	$(call ORFS_LAYOUT,$(RUN)) run RUN_SCRIPT=$(abspath syn/pnr/corner_slack.tcl) \
+	  RUN_LOG_NAME_STEM=7_corner_slack > $(PNR_HOME)/$(RUN)/corner_slack.log 2>&1 || \
+	  { tail -n 20 $(PNR_HOME)/$(RUN)/corner_slack.log; exit 1; }
+	$(PYTHON) scripts/pnr_table.py --out $(PNR_HOME)/$(RUN)/pnr_row.txt $(RUN)=$(PNR_HOME)/$(RUN)
+
+pnr-table:
+	$(PYTHON) scripts/pnr_table.py --out $(PNR_TABLE) \
+	  $(foreach run,$(PNR_RUNS),$(run)=$(PNR_HOME)/$(run))
+	@cat $(PNR_TABLE)
+
+pnr:
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr-unit RUN=$$run || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-table || status=1; \
+	exit $$status

@@ -25,23 +25,11 @@ are reported without failing it. The open items are listed in the table.
        add steps between ``u_l`` in ``T0+5`` and its use in ``T0+14``, so
        closing it needs a later normalization or an earlier ``u_l``, which
        is a schedule change of the specification.
-   * - ``mk_bweq`` has no synthesis figure
-     - Its first run was stopped by the kernel for lack of memory while
-       other builds filled the machine, and the second and third were
-       stopped while still in ABC mapping, after 26 and 52 minutes of
-       processor time (``make synth-unit UNIT=mk_bweq``, ABC speed script
-       with the 1875 ps target).
    * - Full-size ``mk_gsi_stage`` is far above the planned cell count
      - ``make synth-stage`` gives 1,990,358 cells and meets 1875 ps at the
        slow corner (+59.4 ps, no failing endpoint). The sixteen Pass 2 lanes
        take 1.51 million cells, and the ABC area script builds the adder
        trees from simple cells without the library's full-adder cell.
-   * - Layout (``make pnr``) was not run, and no synthesized netlist was
-       simulated
-     - The reduced stage (4 lanes) is above the 40,000-cell layout guide
-       and its figures (104,632 cells, +103.4 ps) predate the current stage
-       RTL. The gate-level top-level test from X in Icarus has not been
-       run. Both are required for a release.
    * - Paths across unit boundaries are timed by budget only
      - ``make synth`` times every unit against the port delays of
        ``syn/constraint.sdc`` and the glue of ``mk_top`` register to
@@ -49,10 +37,6 @@ are reported without failing it. The open items are listed in the table.
        are not synthesized apart from stage 1 (they differ only in the
        ``STAGE`` constant), and the clock tree, placement and paths from
        ``rst_n`` are left to layout.
-   * - ``mk_calsched`` hold slack is +1.4 ps at the fast corner
-     - The path ends at the write address of a register-file macro, whose
-       Liberty view asks for 50 ps of hold on every input. The layout flow
-       must repair hold there.
    * - Register-file write mask polarity is assumed
      - ``wmask_in`` of ``fakeregfile_64x64`` is tied high and taken as
        active high, because neither the Liberty nor the LEF view of the
@@ -95,26 +79,10 @@ are reported without failing it. The open items are listed in the table.
        against a threshold of 20,000, so the start-up reading of design
        review finding R10 does not hold at this monitor.
        ``top.guard_oob_startup`` uses an offset pattern at 0.875 pi.
-   * - Bandwidth-model compensation is limited by the equalizer window
-     - The two-pass aGSI with the committed tables reaches 58.2 dB against
-       60.9 dB with an exact equalizer (``make study``, bandwidth model,
-       12-bit, Msigma 7). The response of 1/F(e^jw,0) needs taps to
-       ``d = 24`` and mk_bweq holds ``d = -16 .. 16``. Moving the window to
-       ``d = -8 .. 24`` reaches 60.6 dB in the model and needs one more
-       block of history in mk_bweq. No target case uses this model.
-   * - The RTL bandwidth test gains less than the model from the new
-       equalizer
-     - ``top.bandwidth`` rose from 55.75 dB to 56.20 dB with the minimax
-       equalizer table, against 1.9 dB in the double-precision study. The
-       cause has not been looked into.
    * - ``make test`` runs the coverage-instrumented build
      - Test and coverage share one build. The unit run logs of the plain and
        the instrumented builds were compared and are the same, but no
        top-level run was compared between them.
-   * - ``cal_inject`` is gated by ``rst_n``
-     - The strobe register holds the cycle-0 strobes at reset, and an AND
-       with ``rst_n`` keeps the port low during reset. It is the only output
-       that does not leave a register directly.
    * - Verilator places no coverage point on a continuous assignment
      - Coverage of the datapath is judged by the exact model comparison.
    * - Formal proofs leave the arithmetic out
@@ -122,28 +90,80 @@ are reported without failing it. The open items are listed in the table.
        ``mk_nlms`` and the guard's running levels are not proved, and the
        bank hold-off is proved on the bank write enables rather than on the
        bank values.
-   * - The ``mk_calsched`` proof is close to its time limit
-     - It takes about 3 minutes of processor time and reached 594 s of the
-       600 s wall-clock limit of ``dv/formal/run_formal.sh`` on a loaded
-       machine.
-   * - Three reachable branch points are never hit
-     - The saturation of the consecutive-outlier count of ``mk_guard_resid``,
-       the saturation of the step backoff of ``mk_guard_wdog`` and the
-       saturated response word of ``mk_farrow_est`` are reached by no test
-       (Merak-TIADC Code Coverage, section 3).
+   * - The ``mk_calsched`` proof is slow on a loaded machine
+     - It takes about 3 minutes of processor time, but its wall clock passed
+       the earlier limit of 600 s in a ``.ci/run`` beside other builds on the
+       same cores. ``dv/formal/run_formal.sh`` now allows 1,800 s a run, and
+       a run past that still fails.
    * - The spur figure printed for ``target3_robustness`` is not meaningful
      - ``check.py`` measures the interleave spurs of target 3 over the
        segments left after the events are cut out, where the joins read
        about -40 dBFS in the RTL and the model alike. Only target 1 checks
        the spur limit, and target 3 checks SNDR only, as the requirements
        state.
-   * - CI time on 2 cores was not measured
-     - ``.ci/run`` took 25 minutes on 8 cores on a fresh clone, with two
-       unit syntheses running beside it. The top-level build took 18 minutes
-       of it, the ``mk_gsi_stage`` unit build 13 minutes and ``make elab`` of
-       ``mk_top`` 14 minutes. ``read_slang`` of ``mk_top.v`` alone, with every
-       unit as a black box, takes 295 s and 2.4 GB against 19 s for the
-       version before the guard wiring, and the construct behind the rise
-       has not been found. On 2 cores the
-       checks run one after another and are expected to take two to three
-       times as long.
+   * - Hold at register-file macro pins is not repaired by the layout flow
+     - In ``mk_axis_out`` the clock tree leaves hold at the macro write-data
+       pins at -189.6 ps (456 endpoints), and repair stops at the flow's
+       buffer limit at -127.1 ps after 871 buffers (``make pnr-unit
+       RUN=mk_axis_out``, first attempt). The clock tree drives the macro
+       clock pins from their own branch, so a second attempt needs a change
+       of the clock tree or its skew, not more hold buffers. ``mk_calsched``
+       has the same kind of macro pin (+1.4 ps of hold after synthesis).
+   * - Layout covers two units
+     - Only ``mk_ogcorr`` and ``mk_ingest`` were laid out, and both meet every
+       layout check (``make pnr-unit``, Merak-TIADC Build and Check Flow,
+       section 7.4). ``mk_calsched`` and ``mk_regs`` were not run. A stage with
+       fewer than 16 lanes stops at elaboration at full filter length, so the
+       stage goes as its kept modules, which have 59,867 (Pass 1 slot 0),
+       56,153 (Pass 2 lane) and 96,707 (aGSI) cells and were synthesized but
+       not laid out, because their detailed routing would need about 18 to
+       32 GB. ``mk_pbank``, ``mk_guard``, ``mk_farrow_est``, ``mk_nlms`` and
+       ``mk_bweq`` are above 40,000 cells and have no parameter for fewer
+       lanes, slots or sub-ADCs, so they have no layout configuration. The
+       glue of ``mk_top`` is not laid out, because the flow has no abstracts
+       of the units around it.
+   * - Gate-level simulation covers part of the design
+     - ``make gate`` ran the ``mk_ingest``, ``mk_calsched``, ``mk_axis_out``,
+       ``mk_ogcorr`` and ``mk_regs`` netlists with an exact match in
+       ``top.smoke`` and ``top.mode_change``. The ``mk_pbank`` build was
+       stopped by the kernel for lack of memory beside other builds, and the
+       other units, the stage and the glue were not run. ``make gate-reset``
+       passed every unit netlist but ``mk_bweq``, ``mk_gsi_stage`` and the
+       glue, which were not run (Merak-TIADC Build and Check Flow, section
+       11).
+   * - The X-start check sees a missing reset only at checked outputs
+     - Six of eight single-reset removals by ``make gate-reset-break`` were not
+       found, because the unknown value was masked or did not reach a checked
+       output in 128 idle cycles. ``fe_lms`` is not a checked output, because
+       it leaves an unreset five-stage copy of ``CTRL.EST_LMS`` and is read
+       only together with ``fe_slot_use``.
+   * - ``cal_inject``, ``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are
+       gated by ``rst_n``
+     - Each leaves its register through an AND with ``rst_n``, because the
+       Interface Specification, section 7, requires the port low in the first
+       cycle of reset, before any register has seen it, and the cycle-0
+       strobes of ``cal_inject`` must stand in their register when reset
+       ends. Resetting the strobe register to zero breaks the second rule
+       (the ``mk_calsched`` unit test fails). The gate is a combinational
+       path from the ``rst_n`` port, which the unit timing leaves out with
+       every other reset path.
+   * - In the bandwidth model the estimated parameters cost 1.6 dB of SNDR
+     - At ``MU`` 1 every update fits the latest 12-bit reserved sample, so the
+       parameter error settles at a floor (phi 6.3e-7, beta 2.0e-7 mean-square
+       after 48,000 and 200,000 samples, Merak-TIADC Convergence Study,
+       section 11). ``top.bandwidth`` reads 58.29 dB in auto mode and 59.85 dB
+       with the plant's parameters (``make test T=top.bandwidth``). A smaller
+       ``MU`` after acquisition was not tried.
+   * - The estimator does not converge with a reference near Nyquist
+     - In ``top.branch_ref_sat`` (``REF_FREQ`` 0x7D00_0000, timing model) phi
+       ends at its clamp on 10 of 16 sub-ADCs, and the phi mean-square error
+       is 2.9e-3 after 2,400 clocks, with the RTL equal to the model. ``|G_1|``
+       of ``VDF_T_C1`` is 0.84 there against about 3.07 for an exact
+       derivative. Merak-TIADC Estimator, section 10, allows any
+       ``REF_FREQ``, which holds only for the response accuracy of section
+       3.3.
+   * - The top-level Msigma sweep covers two of its four change pairs at
+       every residue
+     - ``top.msigma_sweep`` runs 9 to 7 and 63 to 7 at every residue, and 7
+       to 9 and 7 to 7 at a few. All four pairs at every residue are run
+       only by the ``mk_calsched`` unit test and the model test.

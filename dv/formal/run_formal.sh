@@ -11,7 +11,7 @@ set -u -o pipefail
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 FORMAL_DIR="$ROOT/dv/formal"
 BUILD=$(realpath -m "${1:-$ROOT/build/formal}")
-LIMIT=${FORMAL_LIMIT:-600}
+LIMIT=${FORMAL_LIMIT:-1800}
 
 # yosys-abc hangs where TMPDIR is long
 export TMPDIR=/tmp

@@ -1,13 +1,11 @@
 // =============================================================================
-// mk_recip.v : reciprocal seed table and Newton-Raphson correction
+// mk_recip.v : pipelined reciprocal, seed table and Newton-Raphson
 // =============================================================================
 
 module mk_recip (
     clk,
     s_den,
-    m_exponent,
-    m_seed,
-    m_correction
+    m_recip
 );
 
   localparam integer DEN_W = 36;  // LSB 2^-30, at least 2^30
@@ -16,17 +14,21 @@ module mk_recip (
   localparam integer MANT_W = 21;  // D in [2^20, 2^21)
   localparam integer SEED_IDX_W = 7;
   localparam integer SEED_W = 10;  // LSB 2^-10
+  localparam integer SEED_SHIFT_MAX = 5;
   localparam integer SEEDS = 1 << SEED_IDX_W;
   localparam integer PROD_W = MANT_W + SEED_W;
-  localparam integer CORR_W = 12;  // z, -1106 to 1104
+  localparam integer SCALED_W = SEED_W + SEED_SHIFT_MAX;
+  localparam integer CORR_W = PROD_W + 1;
+  localparam integer NR_W = SCALED_W + CORR_W;
+  localparam integer RECIP_W = 23;  // LSB 2^-22, at most 2^22
 
-  localparam [PROD_W:0] ONE_HALF = 32'h4000_0800;  // 2^30 + 2^11
+  localparam [CORR_W-1:0] TWO = 32'h8000_0000;  // 2.0 at LSB 2^-30
+  localparam [NR_W-1:0] NR_HALF = 47'h40_0000;
+  localparam [EXP_W-1:0] EXP_MAX = 3'd5;
 
   input wire clk;
   input wire [DEN_W-1:0] s_den;
-  output wire [EXP_W-1:0] m_exponent;
-  output wire [SEED_W-1:0] m_seed;
-  output signed [CORR_W-1:0] m_correction;
+  output wire [RECIP_W-1:0] m_recip;
 
   // ---------------------------------------------------------------------------
   // Seed table
@@ -79,46 +81,41 @@ module mk_recip (
     end
   end
 
+  reg [ EXP_W-1:0] exponent_1_reg;
   reg [MANT_W-1:0] mantissa_1_reg;
   reg [SEED_W-1:0] seed_1_reg;
 
   always @(posedge clk) begin
+    exponent_1_reg <= exponent;
     mantissa_1_reg <= mantissa;
     seed_1_reg     <= SEED[mantissa[MANT_W-2-:SEED_IDX_W]*SEED_W+:SEED_W];
   end
 
   // ---------------------------------------------------------------------------
-  // Newton-Raphson correction
+  // Newton-Raphson step
   // ---------------------------------------------------------------------------
-  // z = rnd(2^30 - D*x0, 12), with the product subtracted in its own
-  // carry-save tree. The seed keeps |2^30 - D*x0| below 2^23, so the shifted
-  // sum fits twelve bits for every mantissa.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W:0] residual;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // 2^31 - t is formed with the product, so the next stage holds one multiply.
+  wire [  PROD_W-1:0] product = mantissa_1_reg * seed_1_reg;
 
-  mk_nlms_mul #(
-      .A_W     (MANT_W + 1),
-      .B_W     (SEED_W),
-      .B_SIGNED(0),
-      .NEGATE  (1),
-      .ADDEND  (1),
-      .WIDTH   (PROD_W + 1)
-  ) u_residual (
-      .s_a      ({1'b0, mantissa_1_reg}),
-      .s_b      (seed_1_reg),
-      .s_add    (ONE_HALF),
-      .m_product(residual)
-  );
-
-  reg signed [CORR_W-1:0] correction_2_reg;
+  reg  [  CORR_W-1:0] correction_2_reg;
+  reg  [SCALED_W-1:0] scaled_2_reg;
 
   always @(posedge clk) begin
-    correction_2_reg <= residual[CORR_W+11:12];
+    correction_2_reg <= TWO - {1'b0, product};
+    scaled_2_reg     <= {{SEED_SHIFT_MAX{1'b0}}, seed_1_reg} << (EXP_MAX - exponent_1_reg);
   end
 
-  assign m_exponent   = exponent;
-  assign m_seed       = seed_1_reg;
-  assign m_correction = correction_2_reg;
+  // The rounding drops the low bits, and the top bit stays clear.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NR_W-1:0] refined = scaled_2_reg * correction_2_reg + NR_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [RECIP_W-1:0] recip_3_reg;
+
+  always @(posedge clk) begin
+    recip_3_reg <= refined[RECIP_W+22:23];
+  end
+
+  assign m_recip = recip_3_reg;
 
 endmodule

@@ -14,13 +14,9 @@ rtl/mk_gsi_stage.v
 rtl/mk_bweq.v
 rtl/mk_axis_out.v
 rtl/mk_farrow_est.v
-rtl/mk_nlms_sum.v
-rtl/mk_nlms_rows.v
-rtl/mk_nlms_mul.v
 rtl/mk_recip.v
 rtl/mk_nlms_norm.v
 rtl/mk_nlms_loop.v
-rtl/mk_nlms_power.v
 rtl/mk_nlms.v
 rtl/mk_guard_resid.v
 rtl/mk_guard_wdog.v

@@ -217,7 +217,7 @@ format:
 test: $(VENV_STAMP)
 	@$(call require_tools,$(VERILATOR) verilator_coverage)
 	$(VENV_PYTHON) scripts/run_tests.py --build $(BUILD)/ci/test --seed $(SEED) \
-	  --python $(VENV_PYTHON) --coverage --jobs $(JOBS) --timeout 900 --build-timeout 2400 \
+	  --python $(VENV_PYTHON) --coverage --jobs $(JOBS) --timeout 900 --build-timeout 3600 \
 	  $(if $(T),--select '$(T)')
 
 coeffs-check: $(VENV_STAMP)

@@ -229,7 +229,7 @@ make command line, or the test line's own seed plusarg) and
 passes only if the simulator exits 0, its log has a line containing
 ``TEST PASSED`` and no line contains ``TEST FAILED`` or ``%Error``. A build
 error fails every run of its testbench. In ``make test`` a build is stopped
-after 2400 s and a run after 900 s, and either then fails.
+after 3600 s and a run after 900 s, and either then fails.
 
 Known failures are listed in ``dv/known_failures.txt``, one
 ``<test name> <reason>`` a line. They still run. A listed test that fails is
@@ -950,15 +950,43 @@ build, line for line, apart from the command line and the simulator's own
 time and memory figures, for all 13 unit runs above. The top-level testbench was not compared in the
 two builds, because two top-level builds could not be run in the session.
 
-The whole ``.ci/run`` was not run after these changes, because the machine
-was shared with heavy builds for the whole session. The changes cut processor
-time in two places: Verilator lint of ``mk_top`` (minutes to seconds) and the
-second build and run of every testbench for coverage (the unit figures above
-show a third less processor time). The other parts keep their work and gain
-only from running side by side. On 8 cores the checks of ``ci`` share the
-machine, so the run takes about as long as the longest of test and mutants,
-plus the coverage merge. On 2 cores they run one after the other, each on
-both cores.
+10.3 Whole Run
+--------------
+
+``.ci/run`` was run on fresh clones with an empty ``HOME`` as listed below.
+The machine was shared with a full ``make synth``, a layout run and other
+builds, so the figures are upper bounds. On two cores the checks of ``ci``
+run one after the other.
+
+.. list-table:: Whole CI runs
+   :header-rows: 1
+
+   * - Cores
+     - Commit
+     - Wall clock
+     - Conditions and outcome
+   * - 2
+     - ``8a86a57``
+     - 109 min (6,532 s)
+     - ``taskset -c 0,1``, every other process kept off those two cores. Test
+       49 min (top-level build 25 min, stage build 12 min), elab 3 min, formal,
+       mutants (33 rows, 32 killed, 1 equivalent) and coverage passed. Lint
+       failed on a width warning of ``mk_gsi_tap_sum.v`` that was fixed in the
+       next commit
+   * - 6
+     - ``6582829``
+     - not finished
+     - beside the 2-core run and ``make synth`` on the same machine. The
+       top-level build passed its 2,400 s limit, and the ``mk_calsched``
+       proof passed the 600 s limit of that time. Unit tests, lint and elab
+       passed (``mk_top`` 369 s, stage 659 s)
+
+The slang front end read ``mk_top.v`` alone in 417 s before the row tables of
+``mk_gsi_tap_sum`` were built once per instance, and in 41 s after. ``make
+elab`` went from 986 s to 232 s on a loaded machine. The 2-core run stays
+inside two hours but not by a wide margin, and the last commits add top-level
+tests (target 3 at four seeds, three directed tests and the noisy drift run),
+so CI on two cores is close to its limit.
 
 11. Gate-Level Simulation
 =========================

@@ -17,14 +17,19 @@ are reported without failing it. The open items are listed in the table.
    * - Item
      - Reason
    * - ``mk_nlms`` misses 1875 ps
-     - Best figure after two attempts: -229.4 ps at 461 endpoints, all in
-       the first products of the normalization (``make synth-unit
-       UNIT=mk_nlms``, Merak-TIADC Estimator, section 11). A rebalanced
-       normalization reached -548.8 ps at 897 endpoints and was not kept. The
-       normalization has nine pipeline stages for about nine multiply and
-       add steps between ``u_l`` in ``T0+5`` and its use in ``T0+14``, so
-       closing it needs a later normalization or an earlier ``u_l``, which
-       is a schedule change of the specification.
+     - Best figure of the committed design: -229.4 ps at 461 endpoints, all
+       in the first products of the normalization (``make synth-unit
+       UNIT=mk_nlms``, Merak-TIADC Estimator, section 11). A schedule in
+       which the normalization reads older state and runs over more clocks,
+       with every product split to 22 by 12 bits, met 1875 ps at the slow
+       corner (+188.0 ps, 283,560 cells, third synthesis, after -64.4 and
+       -216.5 ps). Its unit tests passed on that RTL, and ten top-level
+       estimator and guard tests matched the model on the version before. It
+       is kept in the history of main but not in the design, because its
+       Verilator builds took several times longer (the ``mk_nlms`` unit
+       bench 494 s against 73 s beside other builds), and six mutant rows and
+       the top-level build use them, which would take CI on two cores past
+       two hours.
    * - Full-size ``mk_gsi_stage`` is far above the planned cell count
      - ``make synth-stage`` gives 1,990,358 cells and meets 1875 ps at the
        slow corner (+59.4 ps, no failing endpoint). The sixteen Pass 2 lanes
@@ -128,8 +133,11 @@ are reported without failing it. The open items are listed in the table.
        ``top.smoke`` and ``top.mode_change``. The ``mk_pbank`` build was
        stopped by the kernel for lack of memory beside other builds, and the
        other units, the stage and the glue were not run. ``make gate-reset``
-       passed every unit netlist but ``mk_bweq``, ``mk_gsi_stage`` and the
-       glue, which were not run (Merak-TIADC Build and Check Flow, section
+       passed the ``mk_ingest``, ``mk_calsched``, ``mk_axis_out``,
+       ``mk_ogcorr``, ``mk_regs``, ``mk_pbank``, ``mk_guard`` and
+       ``mk_farrow_est`` netlists. ``mk_nlms`` passed only on a netlist of
+       an earlier version of its RTL, and ``mk_bweq``, ``mk_gsi_stage`` and
+       the glue were not run (Merak-TIADC Build and Check Flow, section
        11).
    * - The X-start check sees a missing reset only at checked outputs
      - Six of eight single-reset removals by ``make gate-reset-break`` were not
@@ -167,3 +175,10 @@ are reported without failing it. The open items are listed in the table.
      - ``top.msigma_sweep`` runs 9 to 7 and 63 to 7 at every residue, and 7
        to 9 and 7 to 7 at a few. All four pairs at every residue are run
        only by the ``mk_calsched`` unit test and the model test.
+   * - CI time is close to its limit on two cores and not measured alone on
+       eight
+     - ``.ci/run`` took 109 minutes on two cores on a commit before the last
+       top-level tests were added, and a run on six cores beside ``make
+       synth`` did not finish within the build limit of that time
+       (Merak-TIADC Build and Check Flow, section 10.3). The design has no
+       figure from a machine of its own with eight cores.

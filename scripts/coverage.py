@@ -438,7 +438,7 @@ def main():
     parser.add_argument("--python", default=sys.executable, help="Python of the project venv")
     parser.add_argument("--select", default="mk_* top", help="tests to run, as in run_tests.py")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per run, s")
-    parser.add_argument("--build-timeout", type=int, default=2400,
+    parser.add_argument("--build-timeout", type=int, default=3600,
                         help="wall-clock limit per build, s")
     parser.add_argument("--jobs", type=int, default=0,
                         help="builds side by side, passed to run_tests.py when given")

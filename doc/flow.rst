@@ -477,123 +477,139 @@ timed only through their Liberty views.
 6.5 Results
 -----------
 
-The figures below come from ``make synth-unit`` for each unit, from
-``make synth-stage`` on a copy of the tree for the stage, followed by
-``make synth-stage-hold``, and from ``make synth-glue``, on an 8-core machine
-shared with other builds. The RTL column gives
-the time (UTC) at which the sources of that run were taken from the working
-tree, and the flow also writes their digest. Time and memory are those of the
-synthesis steps from the flow logs.
+The figures below come from one ``make synth`` on a fresh clone at commit
+``2906cc5``, on an 8-core machine shared with two CI runs and a layout run.
+It took 1 h 31 min of wall clock with a peak of 6.2 GB in one process. Its
+table step failed on the glue, which has no cells and so no area line in
+the flow's report. ``syn/synth_table.py`` was then corrected, and a second
+``make synth`` in the same folder reused every netlist and report and passed
+in 69 s. The RTL column gives the time (UTC) at which each step took its
+sources, and the flow also writes their digest. Synthesis time and memory
+are those of the flow's synthesis steps, and timing time and memory those
+of every OpenSTA run of the unit.
 
 .. list-table:: Synthesis and timing per unit, clock 1875 ps
    :header-rows: 1
 
    * - Unit
      - Cells
+     - Area (um2)
      - Setup slack, WC
      - Hold slack, BC
      - Synthesis time and peak memory
-     - RTL taken
-   * - ``mk_ingest``
-     - 4,692
-     - +1162.1 ps
-     - +36.7 ps
-     - 0 min 23 s, 0.2 GB
-     - 18:03
-   * - ``mk_ogcorr``
-     - 29,157
-     - +333.8 ps
-     - +48.3 ps
-     - 5 min 0 s, 0.2 GB
-     - 17:53
-   * - ``mk_calsched``
-     - 9,809
-     - +205.0 ps
-     - +1.4 ps
-     - 2 min 7 s, 0.2 GB
-     - 18:05
-   * - ``mk_bweq``
-     - not finished
-     -
-     -
-     -
-     -
-   * - ``mk_axis_out``
-     - 3,025
-     - +366.2 ps
-     - +10.7 ps
-     - 0 min 23 s, 0.2 GB
-     - 18:05
-   * - ``mk_regs``
-     - 28,042
-     - +126.5 ps
-     - +52.8 ps
-     - 16 min 15 s, 0.3 GB
-     - 18:46
-   * - ``mk_pbank``
-     - 67,416
-     - +58.5 ps
-     - +36.7 ps
-     - 5 min 16 s, 0.3 GB
-     - 18:11
-   * - ``mk_farrow_est``
-     - 123,955
-     - +2.5 ps
-     - +36.7 ps
-     - 18 min 36 s, 0.6 GB
-     - 17:23
+     - Timing time and peak memory
+     - RTL taken (UTC)
    * - ``mk_nlms``
      - 231,303
+     - 28,674
      - -229.4 ps (461 failing)
      - +36.7 ps
-     - 40 min 44 s, 0.9 GB
-     - 18:46
-   * - ``mk_guard``
-     - 64,237
-     - +102.6 ps
+     - 66 min 35 s, 0.9 GB
+     - 2 min 14 s, 0.9 GB
+     - 23:34
+   * - ``mk_farrow_est``
+     - 123,955
+     - 14,742
+     - +2.5 ps
      - +36.7 ps
-     - 18 min 59 s, 0.5 GB
-     - 17:33
+     - 20 min 38 s, 0.6 GB
+     - 0 min 41 s, 0.5 GB
+     - 23:34
+   * - ``mk_guard``
+     - 63,652
+     - 9,005
+     - +35.8 ps
+     - +36.7 ps
+     - 10 min 10 s, 0.5 GB
+     - 0 min 43 s, 0.4 GB
+     - 23:34
+   * - ``mk_regs``
+     - 28,042
+     - 3,037
+     - +126.5 ps
+     - +52.8 ps
+     - 7 min 6 s, 0.2 GB
+     - 1 min 4 s, 0.2 GB
+     - 23:45
+   * - ``mk_bweq``
+     - 178,543
+     - 23,018
+     - +574.9 ps
+     - +36.7 ps
+     - 69 min 17 s, 0.9 GB
+     - 0 min 55 s, 0.7 GB
+     - 23:53
+   * - ``mk_pbank``
+     - 67,416
+     - 9,217
+     - +58.5 ps
+     - +36.7 ps
+     - 13 min 7 s, 0.3 GB
+     - 2 min 13 s, 0.4 GB
+     - 23:55
+   * - ``mk_ogcorr``
+     - 29,157
+     - 3,501
+     - +333.8 ps
+     - +48.3 ps
+     - 15 min 3 s, 0.2 GB
+     - 1 min 3 s, 0.2 GB
+     - 00:03
+   * - ``mk_calsched``
+     - 9,809
+     - 1,594
+     - +205.0 ps
+     - +1.4 ps
+     - 6 min 25 s, 0.2 GB
+     - 0 min 31 s, 0.2 GB
+     - 00:11
+   * - ``mk_ingest``
+     - 4,692
+     - 786
+     - +1162.1 ps
+     - +36.7 ps
+     - 0 min 24 s, 0.2 GB
+     - 0 min 39 s, 0.1 GB
+     - 00:19
+   * - ``mk_axis_out``
+     - 3,025
+     - 1,637
+     - +366.2 ps
+     - +10.7 ps
+     - 1 min 14 s, 0.2 GB
+     - 0 min 49 s, 0.1 GB
+     - 00:20
    * - ``mk_gsi_stage``
-     - 1,990,358
+     - 1,983,885
+     - 212,914
      - +59.4 ps
      - +36.7 ps
-     - 40 min 33 s, 2.4 GB
-     - 16:28
+     - 29 min 14 s, 2.4 GB
+     - 36 min 0 s, 5.9 GB
+     - 23:34
    * - glue of ``mk_top``
-     - 109
+     - 0
+     - 0
      - +1253.1 ps
      - +21.7 ps
-     - 0 min 11 s, 0.4 GB
-     - 18:25
-
+     - 0 min 8 s, 0.4 GB
+     - 0 min 28 s, 0.4 GB
+     - 01:04
 
 The notes below go with the table.
 
 * ``mk_nlms`` misses 1875 ps at the slow corner. The worst paths run from
   ``fe_slot_u`` (a register output, 10 % budget) into the first products of
-  the normalization in ``u_norm``. An earlier run on a rebalanced
-  normalization, which was not kept, reached -548.8 ps at 897 endpoints.
-* ``mk_regs`` failed by 65.7 ps at one endpoint, the path from
-  ``s_apb_paddr`` through the address decode to ``s_apb_pslverr``, which was
-  combinational and got the 30 % input and 30 % output delays of the SDC.
-  ``s_apb_pslverr`` now leaves a register loaded from the setup-phase
-  decode, and the row gives the run on that RTL. Its worst path is now
-  ``s_apb_paddr`` to ``s_apb_prdata``.
+  the normalization in ``u_norm`` (listed in ``doc/known_issues.rst``).
+* ``mk_axis_out`` changed after this run (the TUSER field of the output
+  register is now reset). ``make synth-unit UNIT=mk_axis_out`` on the
+  changed RTL gives +355.8 ps of setup slack and +10.9 ps of hold slack.
 * ``mk_calsched`` has 1.4 ps of hold slack at the write address of a
   register-file macro, whose Liberty view asks for 50 ps of hold on every
   input. The layout flow must repair hold at that pin.
-* The stage figures are from a copy taken at 16:28, before a change of
-  ``mk_coeffs.vh``, and from the SDC of that copy, in which the stage data
-  inputs still had the 30 % budget. The setup report ran 5 min 22 s at
-  6.1 GB, the hold report 8 min 40 s at 6.2 GB.
-* ``mk_bweq`` has no figures. One run was stopped by the kernel for lack of
-  memory at 2.8 GB while other builds filled the machine, and two were
-  stopped while still in ABC mapping, after 26 and 52 minutes of processor
-  time.
-* The glue was timed with the ports of ``mk_bweq``, ``mk_farrow_est`` and
-  ``mk_nlms`` read from their RTL by Yosys, because their netlists were not
-  ready at that time. The ports are the same as those of a netlist.
+* The glue of ``mk_top`` holds instances and wires only, so its cells and
+  area are zero and its paths run from the boundary flop of one unit to that
+  of another.
 
 7. Layout
 =========

@@ -97,6 +97,15 @@ def synth_area(folder):
         match = re.search(rf"Chip area for {label} '\\{re.escape(top)}': ([\d.]+)", text)
         if match:
             return float(match.group(1))
+    # Yosys prints no area for a top whose cells are all black-box units, as
+    # the glue of mk_top is when it holds instances and wires only.
+    section = text.split(f"=== {top} ===", 1)
+    if len(section) == 2:
+        body = section[1].split("===", 1)[0]
+        listed = re.search(r"^\s+\d+ cells\n((?:\s+\d+\s+\S+\n)+)", body, re.MULTILINE)
+        cells = re.findall(r"\d+\s+(\S+)", listed.group(1)) if listed else []
+        if cells and all(name.startswith("mk_") for name in cells):
+            return 0.0
     raise Missing(f"{stat} has no chip area of {top}")
 
 

@@ -43,7 +43,7 @@ and the flow targets ASAP7 with the OpenROAD flow scripts.
   mean gain and timing removal at commit, and readback of both banks and the
   live state.
 - Timing-skew and bandwidth mismatch models, the latter with its fixed
-  equalizer. Zero to six iterations in GSI or aGSI form, with a fixed latency
+  33-tap equalizer on constant digit trees over `d = -8 .. 24`. Zero to six iterations in GSI or aGSI form, with a fixed latency
   of 107 clocks in every mode.
 - AXI4-Stream output of sixteen 16-bit samples a beat with reconstructed,
   clipped, overflow, window-invalid and guard event flags, and a 64-beat
@@ -67,17 +67,19 @@ target named beside it. Targets are the customer's requirements.
 | Target 4, latency | fixed, at most 120 cycles with six iterations | 107 cycles in all 112 mode settings tried | `make test T=top.target4_latency` |
 | Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response of every top-level test | `make test` |
 | Block-parallel form | within 1 dB of the sequential aGSI | 60.9 dB against 61.1 dB in the target 1 case, worst shortfall 0.4 dB over Msigma 7, 9, 11, 63 | `make study` |
-| Code coverage | 90% of RTL lines and branches | 100.0% of line points, 99.3% of branch points, every test plan cover point hit | `make coverage` |
+| Code coverage | 90% of RTL lines and branches | 100.0% of line points, 99.6% of branch points, every test plan cover point hit, in the 2-core CI run before the directed saturation tests were added | `make coverage` |
 | Formal | ordering, ownership, nothing lost, progress | 4 unbounded proofs with their cover runs (FIFO order and stability, reserved spacing, one update in flight with no stale write-back, bank hold-off, commit progress and rollback order) | `make formal` |
-| Mutants | 30 one-line faults and each unit's share, survivors killed, proved equivalent or waived (at most 2) | 33 rows: 32 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
+| Mutants | 30 one-line faults and each unit's share, survivors killed, proved equivalent or waived (at most 2) | 33 rows: 32 killed, 1 proved equivalent with eqy, none waived; the three equalizer rows drawn since were run alone and killed | `make mutants` |
 | Subfilter responses | bound of the Estimator specification, section 3.3 | largest error 2.7e-5 at any reference frequency | `make coeffs-check` |
-| Full stage at 1875 ps, slow corner | no negative slack | +59.4 ps, 1,990,358 cells | `make synth-stage` |
-| Other units at 1875 ps, slow and fast corners | no negative setup or hold slack | all met but `mk_nlms` (-229.4 ps), `mk_bweq` not finished (table in `doc/flow.rst`, section 6.5) | `make synth-unit UNIT=<unit>`, steps of `make synth` |
+| Synthesis at 1875 ps, slow corner setup and fast corner hold | no negative slack | every unit met but `mk_nlms` (-229.4 ps at 461 endpoints); full stage +59.4 / +36.7 ps at 1,983,885 cells, `mk_bweq` +574.9 / +36.7 ps at 178,543 cells, 1 h 31 min and 6.2 GB peak for the whole run (table in `doc/flow.rst`, section 6.5) | `make synth` |
+| Layout at 1875 ps | every net routed, no router DRC violation, no negative setup (slow corner) or hold (fast corner) slack | `mk_ogcorr` +174.6 / +39.2 ps, `mk_ingest` +1017.8 / +31.4 ps, 0 DRC each; `mk_axis_out` failed hold repair at its macro pins; other units not laid out | `make pnr-unit RUN=<unit>` |
+| Gate level | one top-level test beat for beat with the model, control outputs known after reset from X | `top.smoke` and `top.mode_change` exact with the `mk_ingest`, `mk_calsched`, `mk_axis_out`, `mk_ogcorr` and `mk_regs` netlists; X-start check passed on the `mk_ingest`, `mk_calsched`, `mk_axis_out`, `mk_ogcorr`, `mk_regs`, `mk_pbank`, `mk_guard` and `mk_farrow_est` netlists; `mk_nlms` only on an earlier netlist, `mk_bweq`, the stage and the glue not run | `make gate`, `make gate-reset` |
+| Bandwidth model | (no target) | 58.29 dB in auto mode, 59.85 dB with the plant's parameters against 59.8 dB for the double-precision model; 60.5 dB in the study with the committed tables | `make test T=top.bandwidth`, `make study` |
 
 Thirteen estimator runs at Msigma 63 or with the bandwidth model, and LMS at
 the step size of the method paper, miss the target 2 figure while matching
-the model exactly. They, the `mk_nlms` timing miss, the layout that was not
-run and every other open item are in `doc/known_issues.rst`.
+the model exactly. They, the layout and gate-level runs not yet made and
+every other open item are in `doc/known_issues.rst`.
 
 ## Use
 
@@ -100,9 +102,21 @@ timed by OpenSTA at the slow and fast corners, with hierarchy kept inside
 the stage at one Pass 1 slot, one Pass 2 lane and the aGSI unit. The glue of
 `mk_top` is timed with a register on every unit port. Stages 2 to 6 are not
 synthesized apart from stage 1, and no path is timed through two units.
-`make pnr` (layout of a reduced stage) was not run. The specification is `doc/interface.rst` (ports, registers
-and behaviour) with `doc/datapath.rst`, `doc/estimator.rst` and
-`doc/bank.rst`.
+The steps run side by side under a memory bound, and the table of
+`doc/flow.rst`, section 6.5, comes from one run.
+
+`make pnr` lays out each unit of up to 40,000 cells whole from the same
+config and SDC, and the stage as the three modules its synthesis keeps
+(Pass 1 slot 0, 59,867 cells; one Pass 2 lane, 56,153; aGSI, 96,707),
+because a stage with fewer lanes does not fit its latency at full filter
+length. Only `mk_ogcorr` and `mk_ingest` have been laid out so far (section 7
+of `doc/flow.rst`). `make gate` runs unit netlists in the top-level testbench
+against the bit-accurate model, and `make gate-reset` starts each unit
+netlist from X in Icarus (section 11). Both run outside CI and cover part of
+the design, as `doc/known_issues.rst` lists.
+
+The specification is `doc/interface.rst` (ports, registers and behaviour)
+with `doc/datapath.rst`, `doc/estimator.rst` and `doc/bank.rst`.
 
 ## Layout
 
@@ -114,6 +128,7 @@ and behaviour) with `doc/datapath.rst`, `doc/estimator.rst` and
 | `dv/sim_models/` | simulation models of the ASAP7 register-file macros |
 | `dv/model/` | double-precision and bit-accurate NumPy models |
 | `dv/mutants/` | deliberate test bugs for mutation testing |
+| `dv/gate/` | gate-level simulation and X-start reset check |
 | `doc/` | specification and reports (reStructuredText) |
 | `syn/` | OpenROAD flow configuration, constraints and timing scripts |
 | `scripts/` | coefficient design, test, coverage and mutant runners |

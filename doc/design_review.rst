@@ -8,23 +8,54 @@ Merak-TIADC Design Review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it and who saw only the requirements and the plan. Each finding below
 is a concrete failing case worked through the plan. The plan was corrected
-before the specification was written, and every finding names the test or run
-that covers it. A later reading of the corrected plan added findings R13 to
-R17. Findings whose test does not pass yet, or whose run was not made, are
-also listed in Merak-TIADC Known Issues (``doc/known_issues.rst``).
+before the specification was written. Findings R1 to R12 and the lesser
+observations R18 to R25 come from that review, and a later reading of the
+corrected plan added R13 to R17. A finding whose test does not pass, or whose
+run was not made, is also listed in Merak-TIADC Known Issues
+(``doc/known_issues.rst``).
 
-2. Findings
+2. Test Names
+=============
+
+Simulation tests are named as ``scripts/run_tests.py`` names them, which are
+the names that ``make test T=<name>`` takes. Proofs are named by their task,
+and other runs by their make target. The forms are listed below.
+
+.. list-table:: Names used in the review table
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - Test or run
+   * - ``top.<name>``
+     - top-level run of ``dv/tb/tests``
+   * - ``<unit>.<name>``
+     - unit run listed in ``dv/unit/<unit>/tests``
+   * - ``<unit>``
+     - unit testbench without a ``tests`` file (one run)
+   * - ``model`` (``test_...``)
+     - the pytest cases of ``dv/model/tests``, with the case that covers the
+       finding
+   * - ``<unit>_prove``, ``<unit>_cover``
+     - task of ``dv/formal/<unit>.sby`` run by ``make formal``, with the
+       property name
+   * - ``make <target>``
+     - synthesis, layout or study target of the Makefile
+
+Every top-level run is also replayed through the bit-accurate model by
+``dv/tb/check.py``, which compares every beat, strobe, DAC word and APB
+response. That comparison is not repeated in each row. Synthesis figures are
+given once, in Merak-TIADC Build and Check Flow, section 6.5.
+
+3. Findings
 ===========
 
-The findings are listed below with their fix and covering test or run. Plain
-test names are top-level tests of ``dv/tb/tests``. Unit tests are those of
-``dv/unit``, model tests are the pytest cases of ``dv/model/tests``, and the
-proofs of ``make formal`` are those of ``dv/formal``. Synthesis figures are
-given once, in Merak-TIADC Build and Check Flow, section 6.5.
+The findings are listed below with their fix and the tests or runs that cover
+them.
 
 .. list-table:: Review findings
    :header-rows: 1
-   :widths: 5 38 8 27 22
+   :widths: 5 36 7 25 27
 
    * - ID
      - Failing case
@@ -39,10 +70,13 @@ given once, in Merak-TIADC Build and Check Flow, section 6.5.
      - The next instant is the first sample at or after the change block that
        lies at least the new Msigma after the last instant. Writing the same
        value is no change.
-     - ``mk_calsched`` unit test (7 to 9, 9 to 7, 63 to 7 and 7 to 7 at
-       every residue), ``msigma_sweep`` (9 to 7 and 63 to 7 at every
-       residue, every strobe checked for a spacing of at least 7 samples,
-       output matched against the model)
+     - ``mk_calsched`` (7 to 9, 9 to 7, 63 to 7 and 7 to 7 at every residue,
+       lead 0 and 5, no two instants closer than 7 samples),
+       ``top.msigma_sweep`` (9 to 7 and 63 to 7 at every residue, every
+       strobe checked for a spacing of at least 7 samples), ``model``
+       (``test_msigma_change_spacing_every_residue``), ``mk_calsched_prove``
+       (``p_spacing``). The top-level run covers two of the four pairs at
+       every residue (known issue).
    * - R2
      - A watchdog rollback was overwritten by updates already in the
        estimator loop, so every restored entry held the diverged value plus
@@ -51,10 +85,13 @@ given once, in Merak-TIADC Build and Check Flow, section 6.5.
      - Rollback carries an epoch that cancels stale write-backs, new reads
        wait one loop depth, and a pending commit is ordered after the
        rollback.
-     - ``guard_rollback`` (rollback with updates in flight, state equal to
-       the last good bank), ``mk_nlms`` unit test ``rollback``, ``make
-       formal`` (mk_nlms: no write-back with a stale epoch, mk_pbank:
-       commit ordered after the rollback)
+     - ``top.guard_rollback`` (rollback with updates in flight, every
+       parameter equal to the last good bank), ``top.guard_divergence``,
+       ``mk_nlms.rollback``, ``mk_nlms_prove`` (``p_epoch_current``, no
+       write-back with a stale epoch), ``mk_pbank_prove``
+       (``p_rollback_first``), and the bound assertions
+       ``a_no_stale_write`` of ``dv/sva/mk_nlms_sva.sv`` and
+       ``a_rollback_no_start`` of ``dv/sva/mk_pbank_sva.sv`` in every run
    * - R3
      - After reset or a model change the outlier gate and watchdog locked the
        estimator out, because the start-up residual exceeds thresholds tuned
@@ -63,9 +100,9 @@ given once, in Merak-TIADC Build and Check Flow, section 6.5.
      - Acquisition state with an absolute ceiling only and the watchdog
        disarmed. The last-good copy carries its model and a model change
        invalidates it.
-     - ``guard_startup`` (start-up and a timing to bandwidth model change
-       with the target 3 guard settings, both converging), ``mk_nlms`` unit
-       test ``outlier`` (recommended guard settings from start-up, with a
+     - ``top.guard_startup`` (start-up and a timing to bandwidth model change
+       with the target 3 guard settings, both converging below 1e-6),
+       ``mk_nlms.outlier`` (recommended guard settings from start-up, with a
        parameter step, a freeze and a reference change)
    * - R4
      - Invalid blocks and pre-reset register contents fed the stage windows
@@ -74,9 +111,12 @@ given once, in Merak-TIADC Build and Check Flow, section 6.5.
      - Invalid blocks are zeroed at ingest, window taps of invalid blocks are
        masked by reset tags, the guard rejects reserved samples of invalid
        blocks, and beats whose windows reached an invalid block are flagged.
-     - ``reset_traffic`` (three resets under traffic from a random initial
-       state, model match), ``valid_gap``, ``mk_gsi_stage`` unit test
-       (mid-stream reset and valid gaps)
+     - ``top.reset_traffic`` (three resets under traffic from a random
+       initial state), ``top.valid_gap`` (``CNT_REJ_INVALID`` against the
+       strobes that fell into gaps), ``mk_gsi_stage.mixed`` and
+       ``mk_gsi_stage.saturate`` (reset in mid-stream and valid gaps),
+       ``mk_nlms.guard`` (invalid-block rejections). The window-invalid flag
+       is checked on every beat of every top-level run.
    * - R5
      - One beat enters and at most one leaves every clock, so a skid FIFO
        never drains and latency grows for ever after a stall.
@@ -84,26 +124,28 @@ given once, in Merak-TIADC Build and Check Flow, section 6.5.
      - Fixed latency while the FIFO is empty. On overflow the backlog is
        discarded, counted and flagged at resumption. A register command does
        the same.
-     - ``mk_axis_out`` unit test, ``backpressure`` (single dips, 63, 64 and
+     - ``mk_axis_out``, ``top.backpressure`` (single dips, 63, 64 and
        100-clock holds, overflow count, resumption flag and return to the
-       fixed latency)
+       fixed latency), ``mk_axis_out_prove`` (``p_level_model``,
+       ``p_drop_count``, ``p_empty_latency``)
    * - R6
      - The NLMS update had the wrong sign, and alpha diverged.
      - high
      - ``e = sigma - sigma_hat`` and ``gamma += mu*e*grad/(zeta+|grad|^2)``
        in both models and the RTL.
-     - ``sign_check``, ``target2_convergence``, ``mk_nlms`` unit tests,
-       model tests ``test_nlms_converges_on_exact_plant`` and
-       ``test_converges_to_double_nlms``
+     - ``top.sign_check``, ``top.target2_convergence``, ``mk_nlms.nlms``,
+       ``mk_nlms.lms``, ``model``
+       (``test_nlms_converges_on_exact_plant``,
+       ``test_converges_to_double_nlms``)
    * - R7
      - The reference had no term for the calibration path delay, so a common
        delay of several samples clamped every phi.
      - high
      - Phase and amplitude trim registers. The common gain and timing are
        removed at commit, selectable by register.
-     - ``path_trim`` (settling and delay in the path, trims programmed,
-       convergence and no clamped parameter), ``mk_pbank`` unit test (mean
-       removal on and off)
+     - ``top.path_trim`` (settling, delay and gain in the path, trims
+       programmed, mean removal on, convergence and ``CNT_CLAMP`` zero),
+       ``mk_pbank`` (mean removal on and off)
    * - R8
      - The seven-clock estimator loop held nine serial operations, so every
        second sample was dropped and the regressor lost rank.
@@ -111,9 +153,10 @@ given once, in Merak-TIADC Build and Check Flow, section 6.5.
      - phi squared and cubed are refreshed outside the loop, the loop closes
        in seven clocks and no sample is dropped in steady state. The
        reference frequency rule keeps the phase step away from 0 and pi.
-     - ``mk_nlms`` unit tests with their check that no reserved sample is
-       skipped as busy at Msigma 7, ``est_lms_switch`` (``CNT_BUSY_SKIP``
-       zero at Msigma 7), ``target2_convergence``
+     - Every ``mk_nlms`` run except ``mk_nlms.msigma`` (a busy skip at a
+       constant Msigma of 7 fails the run), ``top.est_lms_switch``
+       (``CNT_BUSY_SKIP`` zero at Msigma 7), ``top.target2_convergence``,
+       ``mk_nlms_prove`` (``p_one_in_flight``, ``p_skip_count``)
    * - R9
      - The stage budget assumed one operation per pipeline stage, which gives
        130 to 178 clocks in total against 120.
@@ -121,35 +164,41 @@ given once, in Merak-TIADC Build and Check Flow, section 6.5.
      - Carry-save trees per pipeline stage, precomputed ``hinv*phi^l`` and
        an aGSI correction that reuses Pass 1 values. Stage budget 16 clocks,
        total 107.
-     - ``target4_latency`` (``LATENCY`` and the latency of every beat in
-       all 112 mode settings), the stage step of ``make synth`` (full-size
-       stage timed at the slow corner)
+     - ``top.target4_latency`` (``LATENCY`` and the latency of every beat in
+       all 112 mode settings), ``make synth`` (stage step, the full-size
+       stage timed at the slow corner). Stages 2 to 6 and paths across unit
+       boundaries are not timed (known issue).
    * - R10
      - The guard gated updates on the out-of-band monitor, which reads about
        -29 dBFS at start-up from uncorrected offsets alone.
      - medium
      - The out-of-band monitor flags, counts and interrupts but never gates
        updates.
-     - ``guard_oob_startup`` (start-up flagged out of band and still
-       converging), ``target3_robustness``. Offsets alone barely register at
-       the monitor, so the test uses an offset pattern at 0.875 pi (known
-       issue).
+     - ``top.guard_oob_startup`` (start-up flagged out of band and still
+       converging), ``top.target3_robustness`` and
+       ``top.target3_robustness_seed2`` to ``_seed4`` (the 0.85 pi tone).
+       Offsets alone barely register at the monitor, so the start-up test
+       uses an offset pattern at 0.875 pi (known issue).
    * - R11
      - The cell estimate was several times too low, and one full stage needs
        more memory to lay out than the machine has.
      - high
-     - The stage is parameterized in lanes and taps, and the layout flow runs
-       a reduced configuration of the same RTL.
-     - The stage step of ``make synth`` (cell count of the full-size stage).
-       The layout of ``make pnr`` was not run (known issue).
+     - The stage is parameterized in lanes and taps. A stage with fewer
+       lanes does not elaborate at full filter length, so the layout flow
+       takes the three modules that stage synthesis keeps instead.
+     - ``make synth`` (stage step, cell count of the full-size stage). The
+       layout runs ``mk_gsi_pass1``, ``mk_gsi_pass2`` and ``mk_gsi_agsi`` of
+       ``make pnr`` were not made, so no run covers the layout part (known
+       issue).
    * - R12
      - Offset and gain as ``(y - alpha)*g`` is three operations in series
        against a two-clock budget.
      - medium
      - ``x = y*g + o`` with the offset and the rounding constant merged into
        the partial products.
-     - The ``mk_ogcorr`` step of ``make synth`` (``make synth-unit
-       UNIT=mk_ogcorr``), timed at the slow corner
+     - ``make synth`` (``mk_ogcorr`` step at the slow corner),
+       ``make pnr-unit RUN=mk_ogcorr`` (routed, setup and hold met at both
+       corners)
    * - R13
      - Subtracting the mean beta at commit leaves a gain mismatch, because
        gain is multiplicative. Even sub-ADCs at beta 0.10 and odd ones at 0
@@ -157,8 +206,8 @@ given once, in Merak-TIADC Build and Check Flow, section 6.5.
      - high
      - ``g_k = (1 + mean beta)/(1 + beta_k)`` and ``o_k = -alpha_k*g_k``.
        The mean phi is removed only in the timing model.
-     - ``mk_pbank`` unit test (odd and even betas at opposite ends of
-       their range, gains checked against the model)
+     - ``mk_pbank`` (odd and even betas at opposite ends of their range,
+       gains checked against the model)
    * - R14
      - Discarding the backlog withdrew a beat already offered on the stream,
        which breaks the AXI4-Stream rule that valid and payload hold until
@@ -166,18 +215,19 @@ given once, in Merak-TIADC Build and Check Flow, section 6.5.
      - high
      - The offered beat stays until accepted, and only the beats behind it
        are discarded, on overflow and on the discard command.
-     - ``mk_axis_out`` unit test, ``backpressure`` with its stability check,
-       ``make formal`` (mk_axis_out proof)
+     - ``mk_axis_out``, ``top.backpressure`` (discard while stalled),
+       ``mk_axis_out_prove`` (``p_valid_held``, ``p_payload_stable``). The
+       hold rule is also checked on every beat of every top-level run and by
+       the bound assertions of ``dv/sva/mk_axis_out_sva.sv``.
    * - R15
      - A rollback loaded mean-removed parameters into the estimator, moving
        every beta and phi by the common trim error.
      - high
      - Each bank keeps the raw snapshot taken before mean removal, for
        readback and for rollback.
-     - ``guard_rollback_trim`` (3% common gain and 0.02-sample common delay
-       trim errors, every parameter back within 1e-3 of its converged
-       value), raw snapshot readback and rollback loads in the ``mk_pbank``
-       unit test
+     - ``top.guard_rollback_trim`` (3% common gain and 0.02-sample common
+       delay trim errors, every parameter back within 1e-3 of its converged
+       value), ``mk_pbank`` (raw snapshot readback and rollback loads)
    * - R16
      - After convergence a real parameter step made every sample an outlier,
        and the outlier mean never rose again, so calibration stopped for
@@ -186,14 +236,83 @@ given once, in Merak-TIADC Build and Check Flow, section 6.5.
      - Return to acquisition after ``REJECT_RESTART`` consecutive residual
        rejections on one sub-ADC, not counting over-range or invalid-block
        rejections.
-     - ``guard_reacquire`` (valid gap, then every offset steps by 5e-3, and
-       the estimator re-acquires without software), ``mk_nlms`` unit test
-       ``outlier``
+     - ``top.guard_reacquire`` (valid gap, then every offset steps by 5e-3,
+       and the estimator re-acquires without software),
+       ``top.branch_outlier_run`` (restart at the held count of 255),
+       ``mk_nlms.outlier``
    * - R17
      - Lowering Msigma could place the next instant before the change block,
        and the plan's tables disagreed on whether the sequence restarts.
      - medium
      - One rule, the same as R1, defined on absolute sample indices.
-     - ``mk_calsched`` unit test (63 to 7 at every residue), model test
-       ``test_msigma_change_spacing_every_residue``, ``make formal``
-       (mk_calsched spacing proof)
+     - ``mk_calsched`` (63 to 7 at every residue), ``model``
+       (``test_msigma_change_spacing_every_residue``), ``mk_calsched_prove``
+       (``p_spacing``)
+   * - R18
+     - Only saturation set a sample's clipped flag, so an input that the ADC
+       reported as over range left the stream unmarked.
+     - low
+     - The over-range bit travels in the block tag and sets the clipped flag
+       of its sample.
+     - Every beat of every top-level run (each over-range lane must carry
+       the clipped flag), exercised by ``top.ovr_reserved`` and the clipping
+       bursts of ``top.target3_robustness``
+   * - R19
+     - Pass 2 of every stage needs the corrected input ``y`` of its own
+       block, and the plan gave the stages after the first no copy of it.
+     - low
+     - Each stage carries its own ``y`` delay line beside the iterate.
+     - ``mk_gsi_stage.mixed``, ``mk_gsi_stage.saturate`` and
+       ``mk_gsi_stage.rounding`` (stage outputs against the stage
+       equations), ``top.target1_accuracy`` (six aGSI iterations)
+   * - R20
+     - Auto mode had no source of commits, and a model change kept the
+       ``hinv`` terms of the other model in the bank.
+     - low
+     - A commit timer (``COMMIT_INTERVAL``) requests commits in auto mode,
+       and every model change forces a commit.
+     - ``mk_pbank`` (timer, timer below its minimum, model change during a
+       commit), ``mk_pbank_prove`` (``p_model_flip``, ``p_served``),
+       ``top.guard_startup`` (model change in auto mode)
+   * - R21
+     - The guard saw only the over-range bit of the reserved sample itself,
+       so clipping on a neighbouring lane or in the blocks just before the
+       instant went unseen.
+     - low
+     - A per-lane over-range history over a window of blocks qualifies every
+       reserved sample.
+     - ``mk_nlms.guard`` (random over-range and invalid blocks, rejections
+       against the model), ``top.target3_robustness`` (every clipping burst
+       raises over-range rejections), ``top.ovr_reserved``
+   * - R22
+     - The last-good copy held only the reciprocal gain, so a rollback could
+       not give beta back to the estimator.
+     - low
+     - The copy holds alpha, beta and phi.
+     - ``top.guard_rollback`` (every alpha, beta and phi equal to the last
+       good bank), ``mk_nlms.rollback``
+   * - R23
+     - The FIFO RAM reads one clock after its address, so a beat could not
+       pass an empty FIFO in one clock and the fixed latency grew by one.
+     - low
+     - A bypass register beside the RAM offers a beat that arrives at an
+       empty FIFO.
+     - ``mk_axis_out`` (fill level of one at full rate), ``mk_axis_out_prove``
+       (``p_empty_latency``), ``top.target4_latency``
+   * - R24
+     - The ingest latency did not allow for the lane alignment delay, so a
+       delayed lane could miss its block.
+     - low
+     - The latency is counted from the latest lane.
+     - ``top.lane_delay`` (lanes arriving 0 to 3 clocks early, aligned by
+       ``LANE_DELAY``), ``mk_ingest``
+   * - R25
+     - The two-pass form at Msigma 9 with phi at 0.1 converged more slowly
+       than a pure Jacobi sweep (57.3 dB against 59.8 dB in a NumPy model of
+       the plan), and its rate depended on the low-pass design.
+     - medium
+     - The convergence study compares the two-pass form with the sequential
+       aGSI and a pure Jacobi sweep over Msigma and phi, and the low-pass
+       filter is chosen with it.
+     - ``make study`` (Merak-TIADC Convergence Study, sections 2 to 5),
+       ``make coeffs-check``

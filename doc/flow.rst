@@ -393,7 +393,7 @@ figures the stage chain should take about an hour on a machine of its own, and
 the units finish within it. With four jobs the peaks add up to about 8 GB, so
 another layout or build can share a 24 GB machine. The stage timing runs are
 kept one after the other, because side by side they would double the largest
-peak. ``mk_bweq`` has no complete run yet, so its size is not in this budget.
+peak. ``mk_bweq`` took 69 min and 0.9 GB in the run of section 6.5.
 
 A unit or stage netlist is mapped again only when the digest of its inputs
 changes. The digest covers the sources of the file list, every ``rtl/*.vh``,

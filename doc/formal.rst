@@ -237,5 +237,7 @@ units and tracking every item.
 
 ``make formal`` runs every task of every ``dv/formal/*.sby`` in turn, with
 results in ``build/formal``. A run that fails, errors, times out or leaves the
-induction undecided fails the target. On a shared machine the whole set took
+induction undecided fails the target. Each task is stopped after 1,800 s of
+wall clock (``FORMAL_LIMIT`` of ``dv/formal/run_formal.sh``) and then fails.
+On a shared machine the whole set took
 3 min 25 s in ``make formal``, and the longest proof (mk_calsched) 122 s.

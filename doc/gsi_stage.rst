@@ -187,7 +187,7 @@ The full configuration contains the arithmetic listed below.
 ===============
 
 The unit testbench ``dv/unit/mk_gsi_stage`` drives random blocks into the full
-stage and into the reduced configuration of the layout flow (four lanes,
+stage and into a reduced configuration (four lanes,
 half-lengths 12 and 4), both with ``STAGE`` = 3. It compares every output
 sample and tag bit with a stream that ``gen.py`` computes from the
 specification equations, with the tables cut to the same half-lengths. The
@@ -205,16 +205,15 @@ The stage is synthesized by the synthesis step of the stock OpenROAD flow for
 ASAP7 with RVT cells. OpenSTA then times the netlist with ``syn/sta.tcl`` at
 the slow corner (WC) against the 1875 ps clock of ``syn/constraint.sdc``.
 Paths from ``rst_n`` are not timed before placement. The reduced configuration
-is the one of the layout flow (``LANE_COUNT`` 4, ``LPF_HALF_LENGTH`` 12 and
+is the one of the unit testbench (``LANE_COUNT`` 4, ``LPF_HALF_LENGTH`` 12 and
 ``VDF_HALF_LENGTH`` 4).
 
 8.1 Runs
 --------
 
-The reduced runs use the flow command of ``make pnr`` below, with the options
-given in the table, and each netlist is timed as the ``run_sta`` helper of the
-Makefile does. ``make pnr`` makes the first reduced run and writes its timing
-to ``build/syn/pnr_synth_report.txt`` before the layout steps start.
+The reduced runs used the flow command below, with the options given in the
+table, and each netlist was timed as the ``run_sta`` helper of the Makefile
+does.
 
 .. code-block:: sh
 
@@ -253,7 +252,7 @@ results are listed below.
      - flat, ABC speed script (flow default)
      - 104,632
      - +103.4 ps
-     - ``make pnr``, synthesis and timing
+     - flow command above
      - 10 min 27 s
    * - reduced
      - flat, ABC area script

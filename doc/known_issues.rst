@@ -31,8 +31,10 @@ are reported without failing it. The open items are listed in the table.
        the top-level build use them, which would take CI on two cores past
        two hours.
    * - Full-size ``mk_gsi_stage`` is far above the planned cell count
-     - ``make synth-stage`` gives 1,990,358 cells and meets 1875 ps at the
-       slow corner (+59.4 ps, no failing endpoint). The sixteen Pass 2 lanes
+     - ``make synth`` gives 1,983,885 cells for the stage and meets 1875 ps
+       (+59.4 ps of setup at the slow corner, +36.7 ps of hold at the fast
+       corner, Merak-TIADC Build and Check Flow, section 6.5). The sixteen
+       Pass 2 lanes
        take 1.51 million cells, and the ABC area script builds the adder
        trees from simple cells without the library's full-adder cell.
    * - Paths across unit boundaries are timed by budget only
@@ -47,7 +49,9 @@ are reported without failing it. The open items are listed in the table.
        active high, because neither the Liberty nor the LEF view of the
        platform states its polarity.
    * - Estimator convergence at Msigma 63 and in the bandwidth model
-     - Thirteen ``top.est_*`` runs miss the target 2 figure (mean-square
+     - Twelve ``top.est_*`` runs (the six ``est_m63_*`` runs and the six
+       ``est_m9_band*`` and ``est_m11_band*`` runs) miss the target 2 figure
+       (mean-square
        parameter error below 1e-6 within 20,000 sample periods), although
        the RTL equals the bit-accurate model in every run. Target 2 is
        defined at Msigma 7. At Msigma 63 a sub-ADC gets about 20 updates in
@@ -95,11 +99,6 @@ are reported without failing it. The open items are listed in the table.
        ``mk_nlms`` and the guard's running levels are not proved, and the
        bank hold-off is proved on the bank write enables rather than on the
        bank values.
-   * - The ``mk_calsched`` proof is slow on a loaded machine
-     - It takes about 3 minutes of processor time, but its wall clock passed
-       the earlier limit of 600 s in a ``.ci/run`` beside other builds on the
-       same cores. ``dv/formal/run_formal.sh`` now allows 1,800 s a run, and
-       a run past that still fails.
    * - The spur figure printed for ``target3_robustness`` is not meaningful
      - ``check.py`` measures the interleave spurs of target 3 over the
        segments left after the events are cut out, where the joins read
@@ -182,3 +181,8 @@ are reported without failing it. The open items are listed in the table.
        synth`` did not finish within the build limit of that time
        (Merak-TIADC Build and Check Flow, section 10.3). The design has no
        figure from a machine of its own with eight cores.
+   * - The ``irq`` port is not compared with the model
+     - ``dv/tb/check.py`` compares beats, strobes, DAC words and APB
+       responses, but not ``irq``. The port is checked by the ``mk_regs``
+       unit test for all eight causes and by ``top.backpressure`` for the
+       overflow cause.

@@ -119,6 +119,11 @@ their bounds are listed below.
    * - Derived terms ``g`` and ``hinv`` read back after a manual commit
      - 2^-18 and 2^-17
      - ``test_fixed_top.py``
+   * - Register offsets, region bases, reset values, command and interrupt
+       bits of ``include/mk_tiadc_regs.h``, compiled by the C compiler,
+       against the register map of the model
+     - exact
+     - ``test_regs_header.py``
 
 The unit-level properties below are checked on the model itself.
 

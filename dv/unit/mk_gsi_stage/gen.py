@@ -53,7 +53,7 @@ class Config:
         self.winv_ahead = -(-(vdf_half + lpf_half) // lanes)
 
 
-# The full stage and the reduced one that the layout flow runs
+# The full stage and a reduced one
 CONFIGS = [Config("full", 16, 51, 16), Config("reduced", 4, 12, 4)]
 
 

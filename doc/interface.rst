@@ -587,7 +587,8 @@ values in hexadecimal.
      - ``DERIVED[k]``
      - RO
      - 00000000
-     - active bank: +0 o, +4 hinv, +8 hp1, +C hp2 (16:0) and hp3 (30:17)
+     - active bank: +0 o, +4 hinv, +8 hp1, +C hp2 (16:0) and hp3 (30:17,
+       its sign in bit 31)
 
 Signed fields read sign-extended to 32 bits. The guard registers store and
 read back all 32 bits, and only the bits listed are used. Their function is

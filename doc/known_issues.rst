@@ -183,6 +183,7 @@ are reported without failing it. The open items are listed in the table.
        figure from a machine of its own with eight cores.
    * - The ``irq`` port is not compared with the model
      - ``dv/tb/check.py`` compares beats, strobes, DAC words and APB
-       responses, but not ``irq``. The port is checked by the ``mk_regs``
-       unit test for all eight causes and by ``top.backpressure`` for the
-       overflow cause.
+       responses, but not ``irq`` cycle by cycle. The port is checked by the
+       ``mk_regs`` unit test for all eight causes, by ``top.backpressure``
+       for the overflow cause, and by ``top.soak*`` against the enabled
+       ``IRQ_STATUS`` bits in the cycle of every read of it.

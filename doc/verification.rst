@@ -379,6 +379,17 @@ checks. Each is also compared with the bit-accurate model.
        reference frequency for the Msigma and at two frequencies off the
        2^20 grid, four plant seeds each
      - target 2 figure after 20,000 sample periods
+   * - ``soak``, ``soak_seed2``
+     - 12,000 random clocks at seeds 1 and 2: writes to every setting (with
+       random byte strobes, values out of range included), commands alone
+       and together, reads over the whole map, TREADY holds of up to 145
+       clocks, valid gaps, clipping bursts, forced over-range, outlier codes,
+       a tone at 0.85 pi, two or three resets of one to three clocks under
+       traffic, and two auto-mode episodes with ``MU`` 2.125 that end in a
+       rollback racing a commit request
+     - ``irq`` equal to the enabled ``IRQ_STATUS`` bits at every read of
+       it, a bank flip within 700 clocks of every commit request,
+       ``CNT_OVERFLOW`` equal to the scoreboard's count
 
 The output FIFO reference takes a block's beat into the FIFO at the end of
 cycle ``t + 106`` and offers it from cycle ``t + 107``. This is the reading

@@ -183,7 +183,7 @@
 #define MK_TIADC_O_FRAC                    29u
 #define MK_TIADC_HINV_FRAC                 18u
 #define MK_TIADC_HP_FRAC                   22u
-/* DERIVED +C packs hp2 and hp3 */
+/* DERIVED +C packs hp2 and hp3, with the sign of hp3 in bit 31 */
 #define MK_TIADC_HP2_SHIFT                 0u
 #define MK_TIADC_HP2_MASK                  0x0001FFFFu
 #define MK_TIADC_HP3_SHIFT                 17u

@@ -237,7 +237,6 @@ module mk_ingest (
   endgenerate
 
   always @(posedge clk) begin
-    code2_reg       <= code_keep;
     slot_lane2_reg  <= slot_lane1_reg;
     slot_code2_reg  <= slot_code_next;
     slot_phase2_reg <= slot_phase1_reg;
@@ -245,6 +244,7 @@ module mk_ingest (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      code2_reg          <= {LANES * ADC_W{1'b0}};
       tag2_reg           <= {TAG_W{1'b0}};
       slot_valid2_reg    <= {MAX_RESERVED{1'b0}};
       slot_ovr2_reg      <= {MAX_RESERVED{1'b0}};
@@ -252,6 +252,7 @@ module mk_ingest (
       blk_valid2_reg     <= 1'b0;
       ovr2_reg           <= {LANES{1'b0}};
     end else begin
+      code2_reg          <= code_keep;
       tag2_reg           <= tag_next;
       slot_valid2_reg    <= slot_valid1_reg;
       slot_ovr2_reg      <= slot_ovr_next;

@@ -137,8 +137,9 @@ class ParameterBank:
             return derived["hinv"][sub_adc], 20
         if word == 2:
             return derived["hp1"][sub_adc], 20
+        # hp3 is the upper field, so its sign fills bit 31
         hp2 = derived["hp2"][sub_adc] & ((1 << 17) - 1)
-        hp3 = derived["hp3"][sub_adc] & ((1 << 14) - 1)
+        hp3 = derived["hp3"][sub_adc] & ((1 << 15) - 1)
         return hp2 | (hp3 << 17), 32
 
     # -------------------------------------------------------------------------

@@ -86,8 +86,16 @@ class tb_scoreboard;
       pending.push_back(block);
       ingested++;
     end else invalid_cycles.push_back(block.cycle);
-    while (invalid_cycles.size() != 0 && invalid_cycles[0] < block.cycle - 200)
+    while (invalid_cycles.size() != 0 && invalid_cycles[0] < oldest_open(block.cycle) - 32)
     void'(invalid_cycles.pop_front());
+  endfunction
+
+  // Oldest block whose beat can still be checked, because a held beat may
+  // wait far longer than the latency for TREADY
+  function longint oldest_open(longint cycle);
+    if (held.size() != 0) return held[0].block.cycle;
+    if (pending.size() != 0) return pending[0].cycle;
+    return cycle;
   endfunction
 
   function bit invalid_near(longint cycle, int back, int ahead);

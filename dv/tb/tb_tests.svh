@@ -202,6 +202,7 @@ task automatic run_test();
     "branch_outlier_run":  test_branch_outlier_run();
     "branch_backoff":      test_branch_backoff();
     "branch_ref_sat":      test_branch_ref_sat();
+    "soak":                test_soak();
     default: begin
       if (estimator_test(test_name)) run_estimator_test(test_name);
       else begin
@@ -867,3 +868,4 @@ endtask
 `include "tb_tests_estimator.svh"
 `include "tb_tests_guard.svh"
 `include "tb_tests_branches.svh"
+`include "tb_tests_soak.svh"

@@ -114,21 +114,26 @@ the sign bit for signed quantities.
      - 23
      - 2^-20
      - saturated
-   * - Model sum and slope
-     - ``P``, ``dP``
+   * - Model sum
+     - ``P``, ``P'``
      - 24
      - 2^-20
-     - never saturate
+     - never saturates
    * - Model product
      - ``Q``
      - 24
      - 2^-20
      - ``(1+beta)*P``
+   * - Slope coefficients
+     - ``k2``, ``k3``
+     - 22, 19
+     - 2^-22
+     - ``(1+beta')*2*phi'``, ``(1+beta')*3*phi2'``
    * - Gradient, phi term
      - ``g3``
      - 24
      - 2^-20
-     - ``(1+beta)*dP``
+     - ``(1+beta')*dP'/dphi'``
    * - Error
      - ``e``
      - 27
@@ -144,26 +149,26 @@ the sign bit for signed quantities.
      - 36
      - 2^-30
      - ``zeta + |grad|^2``, at least 2^30
+   * - Scaled gradient
+     - ``Pm``, ``Gm``
+     - 24
+     - 2^-18
+     - ``P'*mu``, ``g3*mu``
    * - Reciprocal seed
      - ``x0``
      - 10
      - 2^-10
      - unsigned, table ``SEED``
-   * - Reciprocal
-     - ``x1``
-     - 23
-     - 2^-22
-     - unsigned, ``1/den``
-   * - Step factor
-     - ``m``
-     - 21
+   * - Newton-Raphson correction
+     - ``z``
+     - 12
      - 2^-18
-     - unsigned, ``mu/den`` or ``mu``
+     - ``1 - D*x0``, relative
    * - Normalized gradient
      - ``n_a``, ``n_b``, ``n_p``
      - 22
      - 2^-18
-     - saturated
+     - ``n_a`` unsigned below 2^20, ``n_b`` and ``n_p`` saturated
    * - Parameter step
      - ``d_a``, ``d_b``, ``d_p``
      - 28
@@ -171,8 +176,9 @@ the sign bit for signed quantities.
      - before the clamped add
 
 The clamp keeps ``|phi| <= 0.1``, ``|beta| <= 0.25`` and ``|alpha| <= 0.25``,
-and the reference terms are saturated to ``|u_l| < 4``, so ``P``, ``dP``,
-``Q``, ``g3``, ``e`` and ``den`` never leave the widths above.
+and the reference terms are saturated to ``|u_l| < 4``, so ``P``, ``P'``,
+``k2``, ``k3``, ``Q``, ``g3``, ``Pm``, ``Gm``, ``e`` and ``den`` never leave
+the widths above.
 
 3. Subfilter Responses
 ======================
@@ -314,36 +320,50 @@ For a slot with phase ``p`` (``res_slot_phase``) and ``A`` sampled in cycle
 -----------------
 
 The normalization path reads ``beta'``, ``phi'``, ``phi2'`` and ``phi3'`` of
-sub-ADC ``k`` in cycle ``T0+4`` (section 5). With ``mu``, ``zeta`` and the
+sub-ADC ``k`` in cycle ``T0+3`` (section 5). With ``mu``, ``zeta`` and the
 estimator choice (``CTRL.EST_LMS``) sampled in cycle ``T0``::
 
+   k2   = rnd((2^22 + beta') * phi', 21)
+   k3   = rnd(3 * (2^22 + beta') * phi2', 22)
    P'   = u_0 + rnd(u_1*phi' + u_2*phi2' + u_3*phi3', 22)
-   dP'  = u_1 + rnd(2*u_2*phi' + 3*u_3*phi2', 22)
-   g3   = rnd((2^22 + beta') * dP', 22)
+   g3   = u_1 + rnd(u_1*beta' + u_2*k2 + u_3*k3, 22)
    den  = rnd(2^40 + zeta*2^10 + P'*P' + g3*g3, 10)
+   Pm   = rnd(P' * mu, 18)
+   Gm   = rnd(g3 * mu, 18)
 
-``den`` is ``zeta + 1 + P'^2 + g3^2`` with LSB 2^-30, where the 1 is the
-offset term of the gradient ``[1, P', g3]``, so ``den >= 2^30`` and the
-reciprocal needs no guard against zero. The reciprocal is a seed table and
-one Newton-Raphson step::
+``k2`` and ``k3`` depend only on the state read, so ``g3``, which is
+``(1+beta')`` times the slope of ``P'`` in ``phi'``, is formed from ``u_l``
+in one product step, as ``P'`` is. ``den`` is ``zeta + 1 + P'^2 + g3^2`` with
+LSB 2^-30, where the 1 is the offset term of the gradient ``[1, P', g3]``, so
+``den >= 2^30`` and the reciprocal needs no guard against zero.
+
+The reciprocal is a seed table and one Newton-Raphson step, and its last
+product is taken together with the step size and the gradient::
 
    E    = bitlength(den) - 31                          0..5
    D    = den >> (E + 10)                              2^20 <= D < 2^21
    x0   = SEED[(D >> 13) mod 128]
-   t    = D * x0
-   x1   = rnd((x0 << (5 - E)) * (2^31 - t), 23)
+   z    = rnd(2^30 - D*x0, 12)                         -1106..1104
 
 ``SEED[j] = floor((2^19 + 257 + 2*j) / (514 + 4*j))`` for ``j`` = 0 to 127,
 which is ``2^18/(257 + 2*j)`` rounded half up (1020 for ``j`` = 0, 513 for
-``j`` = 127). It is a constant table computed at elaboration. ``x1`` is
-``1/den`` with LSB 2^-22, within about 2^-16 relative. The step factor and the
-normalized gradient follow::
+``j`` = 127). It is a constant table computed at elaboration.
+``x0*(2^18 + z)`` is ``2^48/D`` within 2e-5 relative, so
+``x0*(2^18 + z)*2^-(E+58)`` is ``1/den``. With ``rnd(v, 0) = v``, the
+normalized gradient is::
 
-   m    = 4*mu                     LMS
-   m    = rnd(mu * x1, 20)         NLMS
-   n_a  = m
-   n_b  = sat22(rnd(P' * m, 20))
-   n_p  = sat22(rnd(g3 * m, 20))
+   n_a  = 4*mu                                                LMS
+   n_b  = sat22(Pm)                                           LMS
+   n_p  = sat22(Gm)                                           LMS
+   n_a  = rnd(rnd(mu, E) * x0 * (2^18 + z), 26)               NLMS
+   n_b  = sat22(rnd(rnd(Pm, E) * x0 * (2^18 + z), 28))        NLMS
+   n_p  = sat22(rnd(rnd(Gm, E) * x0 * (2^18 + z), 28))        NLMS
+
+so ``n_a`` is ``mu/den`` and ``n_b``, ``n_p`` are ``mu*P'/den`` and
+``mu*g3/den`` with LSB 2^-18 in NLMS, and ``mu``, ``mu*P'`` and ``mu*g3`` in
+LMS. Because ``den`` is at least ``2^(E+30)``, rounding ``Pm`` and ``Gm`` by
+``E`` moves ``n_b`` and ``n_p`` by at most half an LSB, and rounding ``mu``
+moves ``n_a`` by at most two.
 
 4.3 Update
 ----------
@@ -372,8 +392,8 @@ the three sums lies outside its limit.
 
 ``phi2`` and ``phi3`` are refreshed after the loop, from the written value::
 
-   phi2_new = rnd(phi_new * phi_new, 22)       written at the end of T0+16
-   phi3_new = rnd(phi2_new * phi_new, 22)      written at the end of T0+17
+   phi2_new = rnd(phi_new * phi_new, 22)       written at the end of T0+17
+   phi3_new = rnd(phi2_new * phi_new, 22)      written at the end of T0+19
 
 After reset all five state values of every sub-ADC are zero.
 
@@ -403,43 +423,73 @@ sub-ADCs. The steps of a slot occupy the cycles listed below.
      - mk_farrow_est
      - ``ac``, ``as``
    * - ``T0+3``
-     - mk_farrow_est
-     - products ``GR_l*ac``, ``GI_l*as``
+     - mk_farrow_est, mk_nlms
+     - products ``GR_l*ac``, ``GI_l*as``, normalization read
    * - ``T0+4``
      - mk_farrow_est, mk_nlms
-     - ``u_l``, normalization read
-   * - ``T0+5`` to ``T0+8``
+     - ``u_l``, products of ``k2`` and ``k3``
+   * - ``T0+5``
      - mk_nlms
-     - products, ``P'`` and ``dP'``, ``g3``, ``den``
+     - ``k2``, ``k3``, ``u_l`` registered
+   * - ``T0+6``
+     - mk_nlms
+     - products of ``P'`` and ``g3``
+   * - ``T0+7``
+     - mk_nlms
+     - ``P'``, ``g3``
+   * - ``T0+8``
+     - mk_nlms
+     - products of ``den``, ``Pm`` and ``Gm``
    * - ``T0+9``
      - mk_nlms
-     - ``E``, ``D``, ``x0``, loop read, busy test
-   * - ``T0+10`` to ``T0+13``
+     - ``den``, ``Pm``, ``Gm``, loop read, busy test
+   * - ``T0+10``
      - mk_nlms
-     - ``t``, ``x1``, ``m``, ``n_*`` and in the loop products, ``P``, ``Q``,
-       ``e``
+     - ``E``, ``D``, ``x0``, rounding by ``E``, and in the loop products of
+       ``P`` and ``c*2^11 - alpha``
+   * - ``T0+11``
+     - mk_nlms
+     - ``z``, products with ``x0``, and in the loop ``P``
+   * - ``T0+12``
+     - mk_nlms
+     - products with ``2^18 + z``, and in the loop products of ``Q``
+   * - ``T0+13``
+     - mk_nlms
+     - ``n_*``, and in the loop ``e`` and ``ed``
    * - ``T0+14``
      - mk_nlms, mk_guard
-     - ``d_a``, ``d_b``, ``d_p``, residual test
+     - products of ``d_a``, ``d_b``, ``d_p``, residual test
    * - ``T0+15``
      - mk_nlms
      - clamped add, write-back unless rejected as outlier
    * - ``T0+16``, ``T0+17``
      - mk_nlms
-     - ``phi2`` and ``phi3`` written
+     - products of ``phi2``, ``phi2`` written
    * - ``T0+18``
-     - mk_guard
-     - ``guard_evt`` of the block presented
+     - mk_nlms, mk_guard
+     - products of ``phi3``, ``guard_evt`` of the block presented
+   * - ``T0+19``
+     - mk_nlms
+     - ``phi3`` written
+
+Every product of the normalization and the loop is split into partial
+products of at most 22 by 12 bits, which are added in the next step. In the
+loop, ``P*2^22`` is a shift, so ``Q`` costs one product of ``beta`` by the
+two halves of ``P``, and ``e`` is formed from them and
+``c*2^11 - alpha - 4*P`` in one sum. Each step ``d_*`` and its clamped add
+are one sum as well, because ``alpha*2^18`` has no bits below the rounding
+point.
 
 The loop from the read in ``T0+9`` to the write at the end of ``T0+15`` is
 seven clocks. A sub-ADC is reserved at most once in seven blocks at Msigma 7,
 so its next slot reads in ``T0+16`` or later and sees the new ``alpha``,
 ``beta`` and ``phi``. At Msigma 7 that read still sees ``phi2`` and ``phi3``
-of the update before, and the normalization read of the next slot (in
-``T0+11``) sees the whole state of the update before, so the regressor and the
-normalization are one update old. At larger Msigma the same reads see newer
-values as the visibility rule of section 1 gives, and the model follows that
-rule, not an update count.
+of the update before. The normalization read of the next slot (in ``T0+10``)
+sees ``beta`` and ``phi`` of the update before and ``phi2`` and ``phi3`` of
+the update before that, so the regressor and the normalization are one update
+old in ``beta`` and ``phi`` and two in ``phi2`` and ``phi3``. At larger Msigma the same reads see newer values as
+the visibility rule of section 1 gives, and the model follows that rule, not
+an update count.
 
 5.2 Busy vector
 ---------------
@@ -457,10 +507,11 @@ only after an Msigma change brings a sub-ADC back within six blocks.
 manual or off mode (Parameter Bank specification, section 3.1) or for a
 watchdog rollback (section 7.7). It replaces ``alpha``, ``beta`` and ``phi``
 of all sixteen sub-ADCs with ``clamp(est_load_alpha[k], ALPHA_LIMIT)`` and the like
-at the end of cycle ``L``. A sweep then refreshes ``phi2[j]`` at the end of
-cycle ``L+1+j`` and ``phi3[j]`` at the end of cycle ``L+2+j`` for ``j`` = 0
-to 15, by the equations of section 4.4 from the loaded ``phi``. A load in a
-running sweep starts it again.
+at the end of cycle ``L``. A sweep then refreshes two sub-ADCs a cycle,
+``phi2[j]`` at the end of cycle ``L+3+floor(j/2)`` and ``phi3[j]`` at the end
+of cycle ``L+5+floor(j/2)`` for ``j`` = 0 to 15, by the equations of section
+4.4 from the loaded ``phi``. A load in a running sweep abandons the writes
+still pending and starts it again.
 
 A slot is cancelled when ``est_load`` is high in any cycle from ``T0-13`` to
 ``T0+15``. A cancelled slot still takes its busy test and sets its busy bit,
@@ -691,7 +742,7 @@ rollback takes the following steps.
        ``est_load`` is high with the last good copy on ``est_load_alpha``,
        ``est_load_beta`` and ``est_load_phi``, mk_pbank starts no commit in
        ``L`` and requests one in ``L``, and ``EVT_ROLLBACK`` is set
-   * - ``L+1`` to ``L+17``
+   * - ``L+3`` to ``L+12``
      - ``phi2`` and ``phi3`` sweep of the load (section 5.3)
    * - ``L`` to ``L+17``
      - ``EVT_ROLLBACK`` high in ``guard_evt``
@@ -701,8 +752,9 @@ of ``L`` exactly as a manual load (section 5.3). The last good copy holds the
 raw snapshot, taken before mean removal, so the estimator continues from the
 values it had itself estimated. Every slot with ``T0`` from ``L-15`` to
 ``L+13`` is cancelled. This covers every write-back still in the loop
-(``T0+15`` from ``L`` to ``L+15``) and delays the next loop read of any
-sub-ADC to ``L+23`` or later, one loop depth after the sweep. A commit that is
+(``T0+15`` from ``L`` to ``L+15``) and delays the next normalization read of
+any sub-ADC to ``L+17`` and its loop read to ``L+23``, both after the sweep. A
+commit that is
 pending in ``L``, or requested by the rollback, starts in ``L+1`` or later and
 therefore snapshots the rolled-back state. A commit that started before ``L``
 completes with its own snapshot, and the commit requested in ``L`` follows it.
@@ -906,7 +958,7 @@ below. mk_regs derives the interrupt events from nonzero increments.
 sixteen sub-ADCs directly, so a write at the end of cycle ``t`` shows in cycle
 ``t+1``. ``est_busy`` (``STATUS`` bit 2) is high in every cycle in which a
 slot would be held by a pass (section 3.2) and in cycles ``L+1`` to ``L+17``
-of a load sweep. The guard state is read in ``STATUS`` and in three read-only
+after a load, which contain its sweep (section 5.3). The guard state is read in ``STATUS`` and in three read-only
 registers of the Interface Specification, section 6.2, each showing its
 register in the cycle of the read, as listed below.
 
@@ -955,7 +1007,7 @@ layout of the Datapath and Unit Contract, section 6.
      - mk_farrow_est
      - mk_nlms
      - 12
-     - ``T0+4``
+     - ``T0+3``
      - lane of each slot for the normalization read
    * - ``fe_slot_use``
      - mk_farrow_est
@@ -1038,8 +1090,9 @@ layout of the Datapath and Unit Contract, section 6.
 
 Every ``fe_*``, ``nl_*`` and ``gd_*`` signal except ``fe_busy`` is a register
 output. mk_nlms
-performs the normalization read in ``T0+4`` with ``fe_read_lane``, so the read
-and ``u_l`` meet in ``T0+5``.
+performs the normalization read in ``T0+3`` with ``fe_read_lane``, so ``k2``
+and ``k3`` are ready when ``u_l``, which arrives in ``T0+5``, leaves its input
+register.
 
 10. Reference Frequency
 =======================
@@ -1074,8 +1127,8 @@ the same for every slot when only ``TRIM_PHASE`` is off the grid.
 Each unit is synthesized alone by the stock OpenROAD flow for ASAP7 from
 ``syn/config.mk``, and its netlist is timed by OpenSTA with ``syn/sta.tcl`` and
 ``syn/constraint.sdc`` at the slow (WC) corner with the 1875 ps clock. The
-mk_nlms run contains mk_nlms_norm, mk_nlms_loop and mk_recip, and the
-mk_farrow_est run contains mk_cos_lookup. The figures below were taken
+mk_nlms run contains mk_nlms_norm, mk_nlms_loop, mk_nlms_power and mk_recip,
+and the mk_farrow_est run contains mk_cos_lookup. The figures below were taken
 with the flow command itself, with ``UNIT`` the module name,
 ``FILES`` a file list holding the sources named above, and ``LIBS`` the list
 that the same flow command prints for ``print-WC_LIB_FILES``::
@@ -1108,9 +1161,10 @@ results are listed below. A negative slack is a timing failure.
      - +2.5 ps
      - ``run_d_reg`` to ``pass_sin_reg[40]``
    * - mk_nlms
-     - 231,303
-     - -229.4 ps
-     - ``fe_slot_u[207]`` to ``g_slot[2].u_norm.a1_1_reg[41]``
+     - 291,874
+     - +155.0 ps
+     - ``g_slot[0].u_loop/g_param[2].step_low_5_reg[17]`` to
+       ``phi_reg[1][14]``
 
 The mk_guard row comes from ``make synth-unit UNIT=mk_guard`` with the
 residual test, acquisition, watchdog and out-of-band monitor
@@ -1125,14 +1179,14 @@ from the pass control through the operand select of the shared multipliers of
 slot 0. The netlist also meets hold at the fast (BC) corner, with a worst
 slack of +36.7 ps.
 
-mk_nlms misses the 1875 ps clock. Its row comes from
-``make synth-unit UNIT=mk_nlms`` with the guard hooks and the 10 % input
-budget on ``fe_slot_u``, a register output of mk_farrow_est. 461 endpoints
-fail, all in the first products of the normalization, and hold is met at the
-fast corner (+36.7 ps). An earlier run with 30 % on ``fe_slot_u`` gave
--682.5 ps, of which -240.6 ps register to register. A variant of
-mk_nlms_norm that summed the three products of ``P'`` and of ``dP'`` with the
-rounding constant in one adder tree in ``T0+5`` was synthesized by the
-commands above with the SDC of 10 % on ``fe_slot_u`` (229,252 cells). It
-reached -548.8 ps from ``fe_slot_u`` to that tree and -390.0 ps at
-``m_norm_beta``, which is unchanged logic, so it was not kept.
+The mk_nlms row comes from ``make synth-unit UNIT=mk_nlms`` with the 10 %
+input budget on the ``fe_*`` ports, which leave mk_farrow_est registers. No
+endpoint fails at the slow corner, and hold is met at the fast (BC) corner
+with a worst slack of +36.7 ps. The run took 43 minutes and 1.1 GB. The worst
+paths run through the clamped adds of the loop (into the state registers and
+``inc_clamp``), and every other endpoint keeps at least +339.6 ps.
+mk_nlms_norm and mk_nlms_loop carry the ``keep_hierarchy`` attribute, so each
+slot datapath is mapped on its own. A schedule that read the normalization
+state in ``T0+4`` and formed each product of ``P'`` and ``dP'`` from whole
+operands in one step missed the clock by 229.4 ps at 461 endpoints, all in
+those first products.

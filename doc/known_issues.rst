@@ -16,20 +16,6 @@ are reported without failing it. The open items are listed in the table.
 
    * - Item
      - Reason
-   * - ``mk_nlms`` misses 1875 ps
-     - Best figure of the committed design: -229.4 ps at 461 endpoints, all
-       in the first products of the normalization (``make synth-unit
-       UNIT=mk_nlms``, Merak-TIADC Estimator, section 11). A schedule in
-       which the normalization reads older state and runs over more clocks,
-       with every product split to 22 by 12 bits, met 1875 ps at the slow
-       corner (+188.0 ps, 283,560 cells, third synthesis, after -64.4 and
-       -216.5 ps). Its unit tests passed on that RTL, and ten top-level
-       estimator and guard tests matched the model on the version before. It
-       is kept in the history of main but not in the design, because its
-       Verilator builds took several times longer (the ``mk_nlms`` unit
-       bench 494 s against 73 s beside other builds), and six mutant rows and
-       the top-level build use them, which would take CI on two cores past
-       two hours.
    * - Full-size ``mk_gsi_stage`` is far above the planned cell count
      - ``make synth`` gives 1,983,885 cells for the stage and meets 1875 ps
        (+59.4 ps of setup at the slow corner, +36.7 ps of hold at the fast

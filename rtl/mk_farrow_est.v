@@ -498,7 +498,7 @@ module mk_farrow_est (
         assign pass_sin_product = sin_product;
       end
 
-      assign fe_read_lane[slot*LANE_IDX_W+:LANE_IDX_W] = lane_reg[4];
+      assign fe_read_lane[slot*LANE_IDX_W+:LANE_IDX_W] = lane_reg[3];
       assign fe_slot_lane[slot*LANE_IDX_W+:LANE_IDX_W] = lane_reg[5];
       assign fe_slot_code[slot*ADC_W+:ADC_W]           = code_reg[5];
       assign fe_slot_u[slot*ORDERS*U_W+:ORDERS*U_W]    = u_reg;

@@ -47,8 +47,6 @@ module mk_nlms (
   localparam integer NORM_W = 22;
   localparam integer COUNT_W = 2;
   localparam integer SLOT_U_W = ORDERS * U_W;
-  localparam integer SQUARE_W = 2 * PHI_OP_W;
-  localparam integer CUBE_W = PHI2_W + PHI_OP_W;
   localparam integer AGE_W = 5;
   localparam integer SWEEP_W = 5;
   localparam integer EPOCH_W = 3;
@@ -63,9 +61,20 @@ module mk_nlms (
   localparam [AGE_W-1:0] AGE_IDLE = 5'd31;
   localparam [AGE_W-1:0] CANCEL_AGE = 5'd18;  // load in T0-13..T0+4
   localparam [SWEEP_W-1:0] SWEEP_IDLE = 5'd18;
-  localparam [SWEEP_W-1:0] SWEEP_LAST_SQUARE = 5'd16;
-  localparam signed [SQUARE_W-1:0] SQUARE_HALF = 40'sd2097152;
-  localparam signed [CUBE_W-1:0] CUBE_HALF = 37'sd2097152;
+
+  // Load sweep, counted from 1 in L+1: two sub-ADCs read a cycle, each phi2
+  // written two cycles after its read and phi3 two cycles later
+  localparam integer SWEEP_WIDTH = 2;
+  localparam integer PAIR_W = LANE_IDX_W - 1;
+  localparam [SWEEP_W-1:0] SWEEP_READ_LAST = 5'd8;
+  localparam [SWEEP_W-1:0] SWEEP_SQUARE_FIRST = 5'd3;
+  localparam [SWEEP_W-1:0] SWEEP_SQUARE_LAST = 5'd10;
+  localparam [SWEEP_W-1:0] SWEEP_CUBE_FIRST = 5'd5;
+  localparam [SWEEP_W-1:0] SWEEP_CUBE_LAST = 5'd12;
+
+  // phi2 and phi3 of a write-back, in cycles after the write
+  localparam integer REFRESH_SQUARE = 2;
+  localparam integer REFRESH_CUBE = 4;
   localparam signed [PAR_W-1:0] ALPHA_MAX = ALPHA_LIMIT[PAR_W-1:0];
   localparam signed [PAR_W-1:0] BETA_MAX = BETA_LIMIT[PAR_W-1:0];
   localparam signed [PAR_W-1:0] PHI_MAX = PHI_LIMIT[PAR_W-1:0];
@@ -100,27 +109,6 @@ module mk_nlms (
   // ---------------------------------------------------------------------------
   // Arithmetic helpers
   // ---------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic signed [PHI2_W-1:0] square_round;
-    input signed [PHI_OP_W-1:0] phi;
-    reg signed [SQUARE_W-1:0] rounded;
-    begin
-      rounded      = phi * phi + SQUARE_HALF;
-      square_round = rounded[PHI2_W+21:22];
-    end
-  endfunction
-
-  function automatic signed [PHI3_W-1:0] cube_round;
-    input signed [PHI2_W-1:0] phi2;
-    input signed [PHI_OP_W-1:0] phi;
-    reg signed [CUBE_W-1:0] rounded;
-    begin
-      rounded    = phi2 * phi + CUBE_HALF;
-      cube_round = rounded[PHI3_W+21:22];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   function automatic signed [PAR_W-1:0] clamp;
     input signed [PAR_W-1:0] value;
     input signed [PAR_W-1:0] limit;
@@ -187,48 +175,47 @@ module mk_nlms (
       epoch_reg <= epoch_reg + 1'b1;
     end
   end
-  wire sweep_square = (sweep_count_reg != {SWEEP_W{1'b0}}) &&
-      (sweep_count_reg <= SWEEP_LAST_SQUARE);
-  wire [LANE_IDX_W-1:0] sweep_lane = sweep_count_reg[LANE_IDX_W-1:0] - 1'b1;
+  // Load sweep of phi2 and phi3, two sub-ADCs a cycle. The loaded phi stays
+  // in place during the sweep, because the load cancels every slot that could
+  // write before the sweep ends.
+  wire sweep_read = (sweep_count_reg != {SWEEP_W{1'b0}}) && (sweep_count_reg <= SWEEP_READ_LAST);
+  wire sweep_square_write = (sweep_count_reg >= SWEEP_SQUARE_FIRST) &&
+      (sweep_count_reg <= SWEEP_SQUARE_LAST);
+  wire sweep_cube_write = (sweep_count_reg >= SWEEP_CUBE_FIRST) &&
+      (sweep_count_reg <= SWEEP_CUBE_LAST);
+  wire [PAIR_W-1:0] sweep_read_pair = sweep_count_reg[PAIR_W-1:0] - 1'b1;
+  wire [PAIR_W-1:0] sweep_square_pair =
+      sweep_count_reg[PAIR_W-1:0] - SWEEP_SQUARE_FIRST[PAIR_W-1:0];
+  wire [PAIR_W-1:0] sweep_cube_pair = sweep_count_reg[PAIR_W-1:0] - SWEEP_CUBE_FIRST[PAIR_W-1:0];
+  wire [SWEEP_WIDTH*PHI2_W-1:0] sweep_square;
+  wire [SWEEP_WIDTH*PHI3_W-1:0] sweep_cube;
 
-  reg sweep_cube_reg;
-  reg [LANE_IDX_W-1:0] sweep_lane_reg;
-  reg signed [PHI_OP_W-1:0] sweep_phi_reg;
-  reg signed [PHI2_W-1:0] sweep_phi2_reg;
+  genvar sweep_lane;
+  generate
+    for (sweep_lane = 0; sweep_lane < SWEEP_WIDTH; sweep_lane = sweep_lane + 1) begin : g_sweep
+      localparam integer OFFSET = sweep_lane;
 
-  // Only the operand bits of the clamped phi are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PAR_W-1:0] load_phi_first = clamp(est_load_phi[0+:PAR_W], PHI_MAX);
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [PHI_OP_W-1:0] sweep_phi_next_reg;
+      reg signed [PHI_OP_W-1:0] sweep_phi_reg;
 
-  // The sweep reads phi one lane ahead, so its square starts from a register.
-  // No write-back lands during a sweep, because the load cancels every slot
-  // that could write before the sweep ends.
-  always @(posedge clk) begin
-    if (est_load) begin
-      sweep_phi_next_reg <= load_phi_first[PHI_OP_W-1:0];
-    end else begin
-      sweep_phi_next_reg <= phi_reg[sweep_count_reg[LANE_IDX_W-1:0]][PHI_OP_W-1:0];
+      // Only the operand bits of the clamped phi are kept.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [PAR_W-1:0] read_phi = phi_reg[{sweep_read_pair, OFFSET[0]}];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (sweep_read) begin
+          sweep_phi_reg <= read_phi[PHI_OP_W-1:0];
+        end
+      end
+
+      mk_nlms_power u_power (
+          .clk     (clk),
+          .s_phi   (sweep_phi_reg),
+          .m_square(sweep_square[sweep_lane*PHI2_W+:PHI2_W]),
+          .m_cube  (sweep_cube[sweep_lane*PHI3_W+:PHI3_W])
+      );
     end
-  end
-
-  wire signed [PHI_OP_W-1:0] sweep_phi = sweep_phi_next_reg;
-  wire signed [  PHI2_W-1:0] sweep_phi2 = square_round(sweep_phi);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sweep_cube_reg <= 1'b0;
-    end else begin
-      sweep_cube_reg <= sweep_square;
-    end
-  end
-
-  always @(posedge clk) begin
-    sweep_lane_reg <= sweep_lane;
-    sweep_phi_reg  <= sweep_phi;
-    sweep_phi2_reg <= sweep_phi2;
-  end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Slot pipelines
@@ -245,12 +232,11 @@ module mk_nlms (
   wire [MAX_RESERVED*PAR_W-1:0] new_beta;
   wire [MAX_RESERVED*PAR_W-1:0] new_phi;
 
-  reg [MAX_RESERVED-1:0] refresh_square_reg;
-  reg [MAX_RESERVED-1:0] refresh_cube_reg;
-  reg [LANE_IDX_W-1:0] refresh_lane_reg[0:MAX_RESERVED-1][1:2];
-  reg signed [PHI_OP_W-1:0] refresh_phi_reg[0:MAX_RESERVED-1][1:2];
-  reg signed [PHI2_W-1:0] refresh_phi2_reg[0:MAX_RESERVED-1];
+  reg [MAX_RESERVED-1:0] refresh_write_reg[1:REFRESH_CUBE];
+  reg [LANE_IDX_W-1:0] refresh_lane_reg[0:MAX_RESERVED-1][1:REFRESH_CUBE];
+  reg signed [PHI_OP_W-1:0] refresh_phi_reg[0:MAX_RESERVED-1];
   wire [MAX_RESERVED*PHI2_W-1:0] refresh_square;
+  wire [MAX_RESERVED*PHI3_W-1:0] refresh_cube;
 
   genvar slot;
   generate
@@ -283,8 +269,9 @@ module mk_nlms (
       integer field_stage;
       integer tag_stage;
       integer stage;
+      integer refresh_step;
 
-      // Normalization read in T0+4
+      // Normalization read in T0+3
       always @(posedge clk) begin
         norm_beta_reg <= beta_reg[norm_lane][BETA_OP_W-1:0];
         norm_phi_reg  <= phi_reg[norm_lane][PHI_OP_W-1:0];
@@ -408,26 +395,40 @@ module mk_nlms (
       assign new_beta[slot*PAR_W+:PAR_W] = loop_beta_new;
       assign new_phi[slot*PAR_W+:PAR_W] = loop_phi_new;
 
-      // phi2 and phi3 refresh in T0+16 and T0+17
+      // phi2 and phi3 refresh, written in T0+17 and T0+19
       always @(posedge clk) begin
+        refresh_phi_reg[slot]     <= loop_phi_new[PHI_OP_W-1:0];
         refresh_lane_reg[slot][1] <= lane_reg[WRITE];
-        refresh_phi_reg[slot][1]  <= loop_phi_new[PHI_OP_W-1:0];
-        refresh_lane_reg[slot][2] <= refresh_lane_reg[slot][1];
-        refresh_phi_reg[slot][2]  <= refresh_phi_reg[slot][1];
-        refresh_phi2_reg[slot]    <= refresh_square[slot*PHI2_W+:PHI2_W];
+        for (refresh_step = 2; refresh_step <= REFRESH_CUBE; refresh_step = refresh_step + 1) begin
+          refresh_lane_reg[slot][refresh_step] <= refresh_lane_reg[slot][refresh_step-1];
+        end
       end
 
-      assign refresh_square[slot*PHI2_W+:PHI2_W] = square_round(refresh_phi_reg[slot][1]);
+      mk_nlms_power u_power (
+          .clk     (clk),
+          .s_phi   (refresh_phi_reg[slot]),
+          .m_square(refresh_square[slot*PHI2_W+:PHI2_W]),
+          .m_cube  (refresh_cube[slot*PHI3_W+:PHI3_W])
+      );
     end
   endgenerate
 
+  integer refresh_stage;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      refresh_square_reg <= {MAX_RESERVED{1'b0}};
-      refresh_cube_reg   <= {MAX_RESERVED{1'b0}};
+      for (
+          refresh_stage = 1; refresh_stage <= REFRESH_CUBE; refresh_stage = refresh_stage + 1
+      ) begin
+        refresh_write_reg[refresh_stage] <= {MAX_RESERVED{1'b0}};
+      end
     end else begin
-      refresh_square_reg <= slot_write;
-      refresh_cube_reg   <= refresh_square_reg;
+      refresh_write_reg[1] <= slot_write;
+      for (
+          refresh_stage = 2; refresh_stage <= REFRESH_CUBE; refresh_stage = refresh_stage + 1
+      ) begin
+        refresh_write_reg[refresh_stage] <= refresh_write_reg[refresh_stage-1];
+      end
     end
   end
 
@@ -474,19 +475,20 @@ module mk_nlms (
           beta_reg[write_lane[index*LANE_IDX_W+:LANE_IDX_W]]  <= new_beta[index*PAR_W+:PAR_W];
           phi_reg[write_lane[index*LANE_IDX_W+:LANE_IDX_W]]   <= new_phi[index*PAR_W+:PAR_W];
         end
-        if (refresh_square_reg[index]) begin
-          phi2_reg[refresh_lane_reg[index][1]] <= refresh_square[index*PHI2_W+:PHI2_W];
+        if (refresh_write_reg[REFRESH_SQUARE][index]) begin
+          phi2_reg[refresh_lane_reg[index][REFRESH_SQUARE]] <= refresh_square[index*PHI2_W+:PHI2_W];
         end
-        if (refresh_cube_reg[index]) begin
-          phi3_reg[refresh_lane_reg[index][2]] <=
-              cube_round(refresh_phi2_reg[index], refresh_phi_reg[index][2]);
+        if (refresh_write_reg[REFRESH_CUBE][index]) begin
+          phi3_reg[refresh_lane_reg[index][REFRESH_CUBE]] <= refresh_cube[index*PHI3_W+:PHI3_W];
         end
       end
-      if (sweep_square) begin
-        phi2_reg[sweep_lane] <= sweep_phi2;
-      end
-      if (sweep_cube_reg) begin
-        phi3_reg[sweep_lane_reg] <= cube_round(sweep_phi2_reg, sweep_phi_reg);
+      for (index = 0; index < SWEEP_WIDTH; index = index + 1) begin
+        if (sweep_square_write) begin
+          phi2_reg[{sweep_square_pair, index[0]}] <= sweep_square[index*PHI2_W+:PHI2_W];
+        end
+        if (sweep_cube_write) begin
+          phi3_reg[{sweep_cube_pair, index[0]}] <= sweep_cube[index*PHI3_W+:PHI3_W];
+        end
       end
       if (est_load) begin
         for (lane = 0; lane < LANES; lane = lane + 1) begin

@@ -1,11 +1,13 @@
 // =============================================================================
-// mk_recip.v : pipelined reciprocal, seed table and Newton-Raphson
+// mk_recip.v : reciprocal seed table and Newton-Raphson correction
 // =============================================================================
 
 module mk_recip (
     clk,
     s_den,
-    m_recip
+    m_exponent,
+    m_seed,
+    m_correction
 );
 
   localparam integer DEN_W = 36;  // LSB 2^-30, at least 2^30
@@ -14,21 +16,17 @@ module mk_recip (
   localparam integer MANT_W = 21;  // D in [2^20, 2^21)
   localparam integer SEED_IDX_W = 7;
   localparam integer SEED_W = 10;  // LSB 2^-10
-  localparam integer SEED_SHIFT_MAX = 5;
   localparam integer SEEDS = 1 << SEED_IDX_W;
   localparam integer PROD_W = MANT_W + SEED_W;
-  localparam integer SCALED_W = SEED_W + SEED_SHIFT_MAX;
-  localparam integer CORR_W = PROD_W + 1;
-  localparam integer NR_W = SCALED_W + CORR_W;
-  localparam integer RECIP_W = 23;  // LSB 2^-22, at most 2^22
+  localparam integer CORR_W = 12;  // z, -1106 to 1104
 
-  localparam [CORR_W-1:0] TWO = 32'h8000_0000;  // 2.0 at LSB 2^-30
-  localparam [NR_W-1:0] NR_HALF = 47'h40_0000;
-  localparam [EXP_W-1:0] EXP_MAX = 3'd5;
+  localparam signed [PROD_W:0] ONE_HALF = 32'sh4000_0800;  // 2^30 + 2^11
 
   input wire clk;
   input wire [DEN_W-1:0] s_den;
-  output wire [RECIP_W-1:0] m_recip;
+  output wire [EXP_W-1:0] m_exponent;
+  output wire [SEED_W-1:0] m_seed;
+  output signed [CORR_W-1:0] m_correction;
 
   // ---------------------------------------------------------------------------
   // Seed table
@@ -81,41 +79,33 @@ module mk_recip (
     end
   end
 
-  reg [ EXP_W-1:0] exponent_1_reg;
   reg [MANT_W-1:0] mantissa_1_reg;
   reg [SEED_W-1:0] seed_1_reg;
 
   always @(posedge clk) begin
-    exponent_1_reg <= exponent;
     mantissa_1_reg <= mantissa;
     seed_1_reg     <= SEED[mantissa[MANT_W-2-:SEED_IDX_W]*SEED_W+:SEED_W];
   end
 
   // ---------------------------------------------------------------------------
-  // Newton-Raphson step
+  // Newton-Raphson correction
   // ---------------------------------------------------------------------------
-  // 2^31 - t is formed with the product, so the next stage holds one multiply.
-  wire [  PROD_W-1:0] product = mantissa_1_reg * seed_1_reg;
+  // z = rnd(2^30 - D*x0, 12). The seed keeps |2^30 - D*x0| below 2^23, so the
+  // shifted sum fits twelve bits for every mantissa.
+  wire [PROD_W-1:0] product = mantissa_1_reg * seed_1_reg;
 
-  reg  [  CORR_W-1:0] correction_2_reg;
-  reg  [SCALED_W-1:0] scaled_2_reg;
-
-  always @(posedge clk) begin
-    correction_2_reg <= TWO - {1'b0, product};
-    scaled_2_reg     <= {{SEED_SHIFT_MAX{1'b0}}, seed_1_reg} << (EXP_MAX - exponent_1_reg);
-  end
-
-  // The rounding drops the low bits, and the top bit stays clear.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [NR_W-1:0] refined = scaled_2_reg * correction_2_reg + NR_HALF;
+  wire signed [PROD_W:0] residual = ONE_HALF - $signed({1'b0, product});
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [RECIP_W-1:0] recip_3_reg;
+  reg signed [CORR_W-1:0] correction_2_reg;
 
   always @(posedge clk) begin
-    recip_3_reg <= refined[RECIP_W+22:23];
+    correction_2_reg <= residual[CORR_W+11:12];
   end
 
-  assign m_recip = recip_3_reg;
+  assign m_exponent   = exponent;
+  assign m_seed       = seed_1_reg;
+  assign m_correction = correction_2_reg;
 
 endmodule

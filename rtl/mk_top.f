@@ -17,6 +17,7 @@ rtl/mk_farrow_est.v
 rtl/mk_recip.v
 rtl/mk_nlms_norm.v
 rtl/mk_nlms_loop.v
+rtl/mk_nlms_power.v
 rtl/mk_nlms.v
 rtl/mk_guard_resid.v
 rtl/mk_guard_wdog.v

@@ -20,17 +20,22 @@ HISTORY = 15
 LOAD_SWEEP = 17
 
 # Slot schedule relative to T0
-NORM_READ = 4
+NORM_READ = 3
 LOOP_READ = 9
 BUSY_LAST = 15
 WRITE_BACK = 15
-PHI2_WRITE = 16
-PHI3_WRITE = 17
+PHI2_WRITE = 17
+PHI3_WRITE = 19
 COUNT_REJECT = 1
 COUNT_BUSY = 10
 COUNT_UPDATE = 16
 CANCEL_FIRST = -13
 CANCEL_LAST = 15
+
+# Load sweep relative to L, two sub-ADCs a cycle
+SWEEP_PHI2 = 3
+SWEEP_PHI3 = 5
+SWEEP_WIDTH = 2
 
 SEED = [(2 ** 19 + 257 + 2 * j) // (514 + 4 * j) for j in range(128)]
 
@@ -100,28 +105,37 @@ def model_sum(u, phi, phi2, phi3):
     return u[0] + rnd(u[1] * phi + u[2] * phi2 + u[3] * phi3, 22)
 
 
-def reciprocal(den):
-    """Seed table and one Newton-Raphson step, 1/den with LSB 2^-22."""
+def round_by(value, shift):
+    """rnd(value, shift) with rnd(value, 0) = value."""
+    return value if shift == 0 else rnd(value, shift)
+
+
+def reciprocal_seed(den):
+    """E, x0 and the Newton-Raphson correction z of the reciprocal of den."""
     exponent = den.bit_length() - 31
     if not 0 <= exponent <= 5:
         raise ValueError(f"normalization denominator out of range: {den}")
     scaled = den >> (exponent + 10)
     seed = SEED[(scaled >> 13) % 128]
-    product = scaled * seed
-    return rnd((seed << (5 - exponent)) * ((1 << 31) - product), 23)
+    return exponent, seed, rnd((1 << 30) - scaled * seed, 12)
 
 
 def normalization(u, beta, phi, phi2, phi3, mu, zeta, lms):
-    """Step factors n_a, n_b, n_p from the state read in T0+4."""
+    """Step factors n_a, n_b, n_p from the state read in T0+3."""
+    k2 = rnd(((1 << 22) + beta) * phi, 21)
+    k3 = rnd(3 * ((1 << 22) + beta) * phi2, 22)
     p = model_sum(u, phi, phi2, phi3)
-    dp = u[1] + rnd(2 * u[2] * phi + 3 * u[3] * phi2, 22)
-    g3 = rnd(((1 << 22) + beta) * dp, 22)
+    g3 = u[1] + rnd(u[1] * beta + u[2] * k2 + u[3] * k3, 22)
     den = rnd((1 << 40) + zeta * (1 << 10) + p * p + g3 * g3, 10)
+    pm = rnd(p * mu, 18)
+    gm = rnd(g3 * mu, 18)
     if lms:
-        step = 4 * mu
-    else:
-        step = rnd(mu * reciprocal(den), 20)
-    return step, sat_value(rnd(p * step, 20), 22), sat_value(rnd(g3 * step, 20), 22)
+        return 4 * mu, sat_value(pm, 22), sat_value(gm, 22)
+    exponent, seed, correction = reciprocal_seed(den)
+    scale = seed * ((1 << 18) + correction)
+    return (rnd(round_by(mu, exponent) * scale, 26),
+            sat_value(rnd(round_by(pm, exponent) * scale, 28), 22),
+            sat_value(rnd(round_by(gm, exponent) * scale, 28), 22))
 
 
 def loop_update(u, code, alpha, beta, phi, phi2, phi3, steps):
@@ -311,8 +325,8 @@ class Estimator:
                 if self.sweep_id == sweep:
                     self.phi3[j] = rnd(square * phi[j], 22)
 
-            self.schedule(cycle + 1 + j, write_phi2)
-            self.schedule(cycle + 2 + j, write_phi3)
+            self.schedule(cycle + SWEEP_PHI2 + j // SWEEP_WIDTH, write_phi2)
+            self.schedule(cycle + SWEEP_PHI3 + j // SWEEP_WIDTH, write_phi3)
 
 
 def irq_events(counts):

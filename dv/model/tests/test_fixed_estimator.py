@@ -133,12 +133,47 @@ def paper_case():
 # -----------------------------------------------------------------------------
 def test_seed_table_and_reciprocal():
     assert fe.SEED[0] == 1020 and fe.SEED[127] == 513
+
+    # Every mantissa: z fits its 12 bits and x0*(2^18 + z) is 2^48/D
+    mantissa = np.arange(1 << 20, 1 << 21, dtype=np.int64)
+    seed = np.array(fe.SEED, dtype=np.int64)[(mantissa >> 13) % 128]
+    correction = ((1 << 30) - mantissa * seed + (1 << 11)) >> 12
+    assert correction.min() == -1106 and correction.max() == 1104
+    relative = seed * ((1 << 18) + correction) * mantissa / 2.0 ** 48 - 1
+    assert np.abs(relative).max() < 2e-5
+
     rng = random.Random(7)
-    worst = 0.0
-    for _ in range(20000):
+    for _ in range(2000):
         den = rng.randrange(1 << 30, 1 << 36)
-        worst = max(worst, abs(fe.reciprocal(den) * den / 2 ** 52 - 1))
-    assert worst < 2 ** -15
+        exponent, x0, z = fe.reciprocal_seed(den)
+        assert abs(x0 * ((1 << 18) + z) * den / 2.0 ** (exponent + 58) - 1) < 2.2e-5
+
+
+def test_step_factors_match_exact_normalization():
+    """n_a, n_b and n_p against mu/den, mu*P'/den and mu*g3/den."""
+    rng = random.Random(8)
+    for _ in range(5000):
+        amplitude = rng.choice([0.05, 0.5, 1.0, 3.9])
+        u = [int(rng.uniform(-amplitude, amplitude) * 2 ** 20) for _ in range(4)]
+        beta = rng.randrange(-(1 << 20), (1 << 20) + 1)
+        phi = rng.randrange(-419430, 419431)
+        phi2 = fe.rnd(phi * phi, 22)
+        phi3 = fe.rnd(phi2 * phi, 22)
+        mu = rng.choice([rng.randrange(1 << 18), 1 << 16, 1 << 9])
+        zeta = rng.randrange(1 << 24)
+        steps = fe.normalization(u, beta, phi, phi2, phi3, mu, zeta, 0)
+        model = u[0] + (u[1] * phi + u[2] * phi2 + u[3] * phi3) / 2 ** 22
+        slope = (1 + beta / 2 ** 22) * (u[1] + (2 * u[2] * phi + 3 * u[3] * phi2) / 2 ** 22)
+        den = zeta / 2 ** 30 + 1 + (model / 2 ** 20) ** 2 + (slope / 2 ** 20) ** 2
+        exact = [mu / 2 ** 16 / den, mu / 2 ** 16 * model / 2 ** 20 / den,
+                 mu / 2 ** 16 * slope / 2 ** 20 / den]
+        for value, target in zip(steps, exact):
+            assert abs(value / 2 ** 18 - target) <= 4 * 2 ** -18 + 3e-5 * abs(target)
+
+        lms = fe.normalization(u, beta, phi, phi2, phi3, mu, zeta, 1)
+        assert lms[0] == 4 * mu
+        lms_target = min(max(mu / 2 ** 16 * model / 2 ** 20, -8.0), 8.0 - 2 ** -18)
+        assert abs(lms[1] / 2 ** 18 - lms_target) <= 3 * 2 ** -18
 
 
 @pytest.mark.parametrize("model,index", [("timing", 0), ("bandwidth", 1)])

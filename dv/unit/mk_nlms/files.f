@@ -8,6 +8,7 @@ rtl/mk_farrow_est.v
 rtl/mk_recip.v
 rtl/mk_nlms_norm.v
 rtl/mk_nlms_loop.v
+rtl/mk_nlms_power.v
 rtl/mk_nlms.v
 dv/sva/mk_guard_sva.sv
 dv/sva/mk_farrow_est_sva.sv

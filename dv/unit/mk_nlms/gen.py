@@ -99,19 +99,30 @@ def reference_terms(phase, amp, g):
     return [sat(rnd(gr * ac - gi * as_, 18), 23) for gr, gi in g]
 
 
+def rnd_e(value, shift):
+    return value if shift == 0 else rnd(value, shift)
+
+
 def normalization(u, beta, phi, phi2, phi3, mu, zeta, lms):
+    gain = (1 << 22) + beta
+    k2 = rnd(gain * phi, 21)
+    k3 = rnd(3 * gain * phi2, 22)
     model = u[0] + rnd(u[1] * phi + u[2] * phi2 + u[3] * phi3, 22)
-    slope = u[1] + rnd(2 * u[2] * phi + 3 * u[3] * phi2, 22)
-    g3 = rnd(((1 << 22) + beta) * slope, 22)
+    g3 = u[1] + rnd(u[1] * beta + u[2] * k2 + u[3] * k3, 22)
     den = rnd((1 << 40) + zeta * 1024 + model * model + g3 * g3, 10)
+    pm = rnd(model * mu, 18)
+    gm = rnd(g3 * mu, 18)
+    if lms:
+        return (4 * mu, sat(pm, 22), sat(gm, 22))
     exponent = den.bit_length() - 31
     assert 0 <= exponent <= 5
     mant = den >> (exponent + 10)
     x0 = SEED[(mant >> 13) % 128]
-    t = mant * x0
-    x1 = rnd((x0 << (5 - exponent)) * ((1 << 31) - t), 23)
-    m = 4 * mu if lms else rnd(mu * x1, 20)
-    return (m, sat(rnd(model * m, 20), 22), sat(rnd(g3 * m, 20), 22))
+    z = rnd((1 << 30) - mant * x0, 12)
+    assert -2048 <= z < 2048
+    scale = x0 * ((1 << 18) + z)
+    return (rnd(rnd_e(mu, exponent) * scale, 26), sat(rnd(rnd_e(pm, exponent) * scale, 28), 22),
+            sat(rnd(rnd_e(gm, exponent) * scale, 28), 22))
 
 
 def loop_update(u, code, alpha, beta, phi, phi2, phi3, norm):
@@ -342,7 +353,6 @@ def run_model(plan, rows, load_values):
     history = []
     slots = []      # dicts with T0 and everything computed so far
     sweep_from = None
-    cube_next = None
     for cycle in range(cycles):
         row = rows[cycle]
         mode = plan["mode"](cycle)
@@ -386,7 +396,7 @@ def run_model(plan, rows, load_values):
 
         # Reads in this cycle see the state as it stands now
         for slot in slots:
-            if slot["t0"] + 4 == cycle:
+            if slot["t0"] + 3 == cycle:
                 lane = slot["lane"]
                 slot["norm"] = normalization(slot["u"], state["beta"][lane], state["phi"][lane],
                                              state["phi2"][lane], state["phi3"][lane],
@@ -509,23 +519,21 @@ def run_model(plan, rows, load_values):
                 end_writes[cycle].append((0, "beta", lane, new[1]))
                 end_writes[cycle].append((0, "phi", lane, new[2]))
                 phi2_new = square(new[2])
-                end_writes[cycle + 1].append((1, "phi2", lane, phi2_new))
-                end_writes[cycle + 2].append((1, "phi3", lane, cube(phi2_new, new[2])))
+                end_writes[cycle + 2].append((1, "phi2", lane, phi2_new))
+                end_writes[cycle + 4].append((1, "phi3", lane, cube(phi2_new, new[2])))
                 out[cycle + 1]["update"] += 1
                 out[cycle + 1]["clamp"] += int(clamped)
                 out[cycle + 1]["writes"].append((lane, new[0], new[1], new[2]))
         slots = [s for s in slots if s["t0"] + 15 > cycle]
 
-        # Sweep after a load, then the load itself
-        if cube_next is not None:
-            lane, phi2_value, phi_value = cube_next
-            end_writes[cycle].append((2, "phi3", lane, cube(phi2_value, phi_value)))
-            cube_next = None
-        if sweep_from is not None and 0 <= cycle - sweep_from - 1 <= 15:
-            lane = cycle - sweep_from - 1
-            value = square(state["phi"][lane])
-            end_writes[cycle].append((2, "phi2", lane, value))
-            cube_next = (lane, value, state["phi"][lane])
+        # Sweep after a load, two sub-ADCs a cycle, then the load itself
+        if sweep_from is not None:
+            for lane in range(LANES):
+                value = square(state["phi"][lane])
+                if cycle - sweep_from == 3 + lane // 2:
+                    end_writes[cycle].append((2, "phi2", lane, value))
+                if cycle - sweep_from == 5 + lane // 2:
+                    end_writes[cycle].append((2, "phi3", lane, cube(value, state["phi"][lane])))
         if cycle in loads:
             values = plan["bank"] if cycle in rollback_loads else load_values
             for lane in range(LANES):

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gen.py : mk_recip denominators and expected reciprocals
+# gen.py : mk_recip denominators and expected seeds and corrections
 # =============================================================================
-"""Write denominators for tb_mk_recip and their reciprocals from the estimator model.
+"""Write denominators for tb_mk_recip with E, x0 and z from the estimator model.
 
 Usage: gen.py BUILD_DIR
 """
@@ -14,7 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT))
 
-from dv.model.fixed_estimator import reciprocal  # noqa: E402
+from dv.model.fixed_estimator import reciprocal_seed  # noqa: E402
 
 DEN_MIN_BITS = 31
 DEN_MAX_BITS = 36
@@ -52,10 +52,10 @@ def main():
     values = denominators(rng)
     with open(out / "recip.txt", "w") as vectors:
         for den in values:
-            recip = reciprocal(den)
-            exact = (1 << 52) / den
-            assert abs(recip - exact) <= exact / 4096 + 1, (den, recip, exact)
-            vectors.write(f"{den:09x} {recip:06x}\n")
+            exponent, seed, correction = reciprocal_seed(den)
+            recip = seed * ((1 << 18) + correction) / 2.0 ** (exponent + 58)
+            assert abs(recip * den - 1) < 2.2e-5, (den, exponent, seed, correction)
+            vectors.write(f"{den:09x} {exponent:x} {seed:03x} {correction & 0xFFF:03x}\n")
     print(f"gen.py: {len(values)} denominators")
 
 

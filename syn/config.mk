@@ -41,3 +41,10 @@ export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+
+# Macro clock pins
+# The macro placer may flip a register file so that its clock pins face the
+# die edge inside the halo, where the clock tree reaches them only through a
+# long wire and misses hold at the macro write pins. The hook flips each macro
+# within its footprint so that its clock pins face the core.
+export POST_MACRO_PLACE_TCL = $(SYN_HOME)/pnr/macro_orient.tcl

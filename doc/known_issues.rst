@@ -91,14 +91,19 @@ are reported without failing it. The open items are listed in the table.
        about -40 dBFS in the RTL and the model alike. Only target 1 checks
        the spur limit, and target 3 checks SNDR only, as the requirements
        state.
-   * - Hold at register-file macro pins is not repaired by the layout flow
-     - In ``mk_axis_out`` the clock tree leaves hold at the macro write-data
-       pins at -189.6 ps (456 endpoints), and repair stops at the flow's
-       buffer limit at -127.1 ps after 871 buffers (``make pnr-unit
-       RUN=mk_axis_out``, first attempt). The clock tree drives the macro
-       clock pins from their own branch, so a second attempt needs a change
-       of the clock tree or its skew, not more hold buffers. ``mk_calsched``
-       has the same kind of macro pin (+1.4 ps of hold after synthesis).
+   * - Hold at the ``mk_axis_out`` macro write-data pins is not met in
+       layout
+     - The write data of the FIFO RAM comes straight from ``s_out_data`` and
+       ``s_out_tag``, whose minimum input delay (93.75 ps) is counted from
+       the ideal clock edge, while the macro clock pins arrive with the
+       register tree at 91 to 146 ps (fast corner) and the macro needs 50 ps
+       of hold. After the clock tree step, hold is -82.2 ps at the fast corner
+       and -123.1 ps at the slow corner over 293 pins, and the repair stops
+       at the buffer limit after 866 buffers at -20.9 ps (``make pnr-unit
+       RUN=mk_axis_out``, second attempt, Merak-TIADC Build and Check Flow,
+       section 7.4). Meeting hold needs a change outside the layout settings,
+       such as a minimum input delay that includes the clock latency of the
+       driving unit, or write data taken from a register of the unit.
    * - Layout covers two units
      - Only ``mk_ogcorr`` and ``mk_ingest`` were laid out, and both meet every
        layout check (``make pnr-unit``, Merak-TIADC Build and Check Flow,
@@ -113,17 +118,40 @@ are reported without failing it. The open items are listed in the table.
        glue of ``mk_top`` is not laid out, because the flow has no abstracts
        of the units around it.
    * - Gate-level simulation covers part of the design
-     - ``make gate`` ran the ``mk_ingest``, ``mk_calsched``, ``mk_axis_out``,
-       ``mk_ogcorr`` and ``mk_regs`` netlists with an exact match in
-       ``top.smoke`` and ``top.mode_change``. The ``mk_pbank`` build was
-       stopped by the kernel for lack of memory beside other builds, and the
-       other units, the stage and the glue were not run. ``make gate-reset``
-       passed the ``mk_ingest``, ``mk_calsched``, ``mk_axis_out``,
-       ``mk_ogcorr``, ``mk_regs``, ``mk_pbank``, ``mk_guard`` and
-       ``mk_farrow_est`` netlists. ``mk_nlms`` passed only on a netlist of
-       an earlier version of its RTL, and ``mk_bweq``, ``mk_gsi_stage`` and
-       the glue were not run (Merak-TIADC Build and Check Flow, section
-       11).
+     - ``make gate`` matched the model exactly in ``top.smoke`` and
+       ``top.mode_change`` with the ``mk_ingest``, ``mk_calsched``,
+       ``mk_ogcorr``, ``mk_regs``, ``mk_pbank`` and ``mk_guard`` netlists,
+       the stage's own module and its Pass 1 slot 2 and Pass 2 lane modules,
+       and in ``top.smoke`` with the ``mk_axis_out`` netlist. The
+       ``mk_farrow_est``, ``mk_nlms`` and ``mk_bweq`` netlists, the aGSI
+       module and Pass 1 slots 0 and 1 were not run, because layout runs
+       and other builds held the memory of the machine (Merak-TIADC Build
+       and Check Flow, section 11.4). ``make gate-reset`` passed every
+       netlist. The ``mk_ingest``, ``mk_nlms`` and ``mk_farrow_est`` RTL
+       changed after these runs (ingest codes reset with their tag, the
+       estimator schedule), and their netlists were not simulated again.
+   * - The glue netlist runs every stage as stage 1
+     - ``make synth-glue`` maps ``mk_top`` with the units as black boxes and
+       drops the ``STAGE`` parameter of the six stage instances, and ``make
+       synth`` has a stage netlist for ``STAGE`` 1 only. In ``make gate``
+       with the glue netlist, ``top.mode_change`` differs from the model in
+       339 beats, one LSB at reconstructed lanes, in exactly the phases with
+       3, 5 and 2 iterations, where stages above the count must be
+       bypassed. ``top.smoke`` (six iterations) matches.
+   * - The PDK flop primitive is mis-scheduled under Verilator 5.052
+     - With the primitive, the ``mk_pbank`` netlist wrote its bank entries
+       one item late under Verilator (``top.smoke`` 1,357 beats differ) while
+       Icarus found the netlist equal to its RTL. ``make gate`` therefore
+       runs the one flop cell of the netlists from
+       ``dv/gate/asap7_dff_verilator.v``, with which ``mk_pbank`` matches
+       exactly. A Verilator run with ``--pdk-flops`` is not evidence against
+       a netlist.
+   * - The split X-start check holds each valid input low
+     - Each unit is checked with its valid inputs low, so the split shows
+       control outputs known with an idle boundary, not that they stay known
+       when an upstream valid rises over unknown data. The kept modules of
+       the stage hold no reset and only datapath, and are not run from X on
+       their own.
    * - The X-start check sees a missing reset only at checked outputs
      - Six of eight single-reset removals by ``make gate-reset-break`` were not
        found, because the unknown value was masked or did not reach a checked

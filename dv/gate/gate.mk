@@ -8,12 +8,18 @@ GATE_BUILD    := $(BUILD)/gate
 GATE_SCRIPT   := dv/gate/gate.py
 GATE_CELLS    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
-# Units taken from netlists. Each word is one Verilator build, and units
-# joined by + share it. Groups stay below about 60,000 cells, because a build
-# of 142,000 gate cells passed 5.9 GB. The reset check takes every unit
-# alone. glue is the netlist of mk_top with every unit in RTL.
-GATE_UNITS    ?= mk_ingest+mk_calsched+mk_axis_out mk_ogcorr+mk_regs mk_pbank mk_guard \
-                 mk_farrow_est mk_nlms mk_bweq mk_gsi_stage glue
+# Units taken from netlists by make gate. Each word is one Verilator build,
+# and units joined by + share it, with the rest of the design in RTL. A build
+# needs about 2.3 GB plus 20 KB per gate cell. glue is the netlist of mk_top,
+# stage.top the own module of the stage netlist in stage 1 with its kept
+# modules in RTL, and every other stage.<part> one kept module in stage 1.
+GATE_UNITS    ?= glue+mk_ingest+mk_calsched+mk_axis_out mk_ogcorr+mk_regs mk_pbank mk_guard \
+                 mk_farrow_est mk_nlms mk_bweq stage.top stage.agsi stage.pass1_0 \
+                 stage.pass1_1 stage.pass1_2 stage.pass2
+# Netlists of make gate-reset, each alone. The stage runs as its own module
+# with the kept modules as X sources, and the glue as a check of its wiring.
+GATE_RESET_UNITS ?= mk_ingest mk_calsched mk_axis_out mk_ogcorr mk_regs mk_pbank mk_guard \
+                    mk_farrow_est mk_nlms mk_bweq mk_gsi_stage glue
 GATE_TESTS    ?= smoke mode_change
 # unit=path pairs for netlists other than those of make synth, for example
 # the final netlist of a layout
@@ -22,8 +28,18 @@ GATE_NETLISTS ?=
 GATE_BREAK_UNIT ?= mk_ingest
 GATE_BREAK_PORT ?= ovr_sticky[0]
 
-GATE_ARGS = --build $(GATE_BUILD) --syn $(BUILD)/syn --cells $(GATE_CELLS) \
-  $(foreach pair,$(GATE_NETLISTS),--netlist $(pair))
+GATE_ARGS = --build $(GATE_BUILD) --syn $(BUILD)/syn --state $(GATE_BUILD)/state \
+  --cells $(GATE_CELLS) $(foreach pair,$(GATE_NETLISTS),--netlist $(pair))
+
+# Digests of the current sources by the recipe of make synth. A netlist is
+# taken only when the rtl_state.txt beside it holds the same digest.
+define gate_state
+mkdir -p $(GATE_BUILD)/state; \
+$(foreach unit,$(TOP_UNITS),$(call rtl_state,rtl/$(unit).f,$(GATE_BUILD)/state/$(unit).txt,syn/config.mk,$(UNIT_FLOW_VARS));) \
+$(call rtl_state,$(STAGE_LIST),$(GATE_BUILD)/state/mk_gsi_stage.txt,syn/config.mk syn/stage/hierarchy.tcl,$(STAGE_FLOW_VARS)); \
+printf '%s\n' +incdir+rtl rtl/mk_top.v > $(GATE_BUILD)/state/mk_top_glue.f; \
+$(call rtl_state,$(GATE_BUILD)/state/mk_top_glue.f,$(GATE_BUILD)/state/mk_top.txt)
+endef
 
 .PHONY: gate gate-reset gate-reset-break
 
@@ -32,6 +48,7 @@ GATE_ARGS = --build $(GATE_BUILD) --syn $(BUILD)/syn --cells $(GATE_CELLS) \
 gate: $(VENV_STAMP)
 	@$(call require_tools,$(VERILATOR))
 	@$(call require_files,$(GATE_SCRIPT) dv/tb/files.f $(GATE_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v)
+	@$(call gate_state)
 	$(TIME) $(VENV_PYTHON) $(GATE_SCRIPT) sim $(GATE_ARGS) --units '$(GATE_UNITS)' \
 	  --tests '$(GATE_TESTS)' --python $(VENV_PYTHON) --seed $(SEED)
 
@@ -39,9 +56,11 @@ gate: $(VENV_STAMP)
 gate-reset:
 	@$(call require_tools,iverilog vvp)
 	@$(call require_files,$(GATE_SCRIPT) dv/gate/tb_gate_reset.v dv/gate/reset_ports.txt)
-	$(TIME) $(PYTHON) $(GATE_SCRIPT) reset $(GATE_ARGS) --units '$(GATE_UNITS)'
+	@$(call gate_state)
+	$(TIME) $(PYTHON) $(GATE_SCRIPT) reset $(GATE_ARGS) --units '$(GATE_RESET_UNITS)'
 
 # The reset check on a scratch netlist with one reset taken out must fail.
 gate-reset-break:
 	@$(call require_tools,iverilog vvp)
+	@$(call gate_state)
 	$(PYTHON) $(GATE_SCRIPT) break $(GATE_ARGS) --units $(GATE_BREAK_UNIT) --port '$(GATE_BREAK_PORT)'

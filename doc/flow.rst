@@ -614,13 +614,16 @@ The notes below go with the table.
 7. Layout
 =========
 
-``make pnr`` lays out every unit of ``mk_top`` with the stock OpenROAD flow
+``make pnr`` lays out the runs of section 7.1 with the stock OpenROAD flow
 for ASAP7, from ``syn/config.mk`` and ``syn/constraint.sdc``, through
 placement, clock tree, routing, the final report and GDS. The rules are in
 ``syn/pnr.mk``. The runs go one after the other to bound the memory, each in
 its own folder ``build/pnr/<run>/``, and nothing is copied from the flow into
 the repository. ``make pnr-unit RUN=<run>`` runs one of them and
-``make pnr-table`` collects the figures of all of them.
+``make pnr-table`` collects the figures of all of them. ``NUM_CORES=<n>`` on
+the make command line sets the thread count of the flow. Detailed routing
+needs less memory with fewer threads, so a run that shares the machine
+should set it.
 
 7.1 Runs
 --------
@@ -628,62 +631,170 @@ the repository. ``make pnr-unit RUN=<run>`` runs one of them and
 A unit of up to 40,000 cells after synthesis is laid out whole from
 ``rtl/<unit>.f``. A larger unit is laid out at a reduced size set by its
 parameters, with fewer lanes, slots or sub-ADCs but never fewer taps or
-narrower data, or as the sub-modules that its synthesis keeps. Each such run
-has a config ``syn/pnr/<run>.mk`` that sets the top module and its parameters
-and includes ``syn/config.mk``, so every run shares one config and one SDC.
-The runs are listed below with the cell count of their synthesis.
+narrower data, or as the sub-modules that it contains. Each such run has a
+config ``syn/pnr/<run>.mk`` that sets the top module, its file list and its
+parameters and includes ``syn/config.mk``, so every run shares one config and
+one SDC. The config also names the unit (``PNR_UNIT``), the cells of the whole
+unit after ``make synth`` (``PNR_UNIT_CELLS``) and the number of copies of the
+module in the unit (``PNR_COPIES``), from which the table gives the share of
+the unit that the run covers. The runs are listed below with the cell count of
+their synthesis.
 
 .. list-table:: Layout runs
    :header-rows: 1
 
    * - Run
-     - Configuration
+     - Unit
+     - Laid out
      - Cells after synthesis
+     - Share of the unit
    * - ``mk_ingest``
+     - ``mk_ingest``
      - whole unit
      - 4,692
+     - 100 %
    * - ``mk_axis_out``
+     - ``mk_axis_out``
      - whole unit, register-file macros
      - 3,025
+     - 100 %
    * - ``mk_calsched``
+     - ``mk_calsched``
      - whole unit, register-file macro
      - 9,809
+     - 100 %
    * - ``mk_ogcorr``
+     - ``mk_ogcorr``
      - whole unit
      - 29,157
+     - 100 %
    * - ``mk_regs``
-     - whole unit
+     - ``mk_regs``
+     - whole unit, floorplan of its own (section 7.2)
      - 28,042
-   * - ``mk_gsi_pass1``
-     - Pass 1 slot 0 of stage 1 (118-sample window)
-     - 59,867
+     - 100 %
+   * - ``mk_guard_resid``
+     - ``mk_guard``
+     - ``mk_guard_resid``, residual outlier test
+     - 5,650
+     - 8.9 %
+   * - ``mk_pbank_div``
+     - ``mk_pbank``
+     - ``mk_pbank_div``, commit divider (``NUM_W`` 23, ``QUO_W`` 20, ``SIDE_W`` 62)
+     - 6,047
+     - 9.0 %
+   * - ``mk_cos_lookup``
+     - ``mk_farrow_est``
+     - ``mk_cos_lookup``, cosine table
+     - 8,162
+     - 6.6 %
+   * - ``mk_gsi_agsi_slot1``
+     - ``mk_gsi_stage``
+     - ``mk_gsi_agsi`` reduced to one slot (``SLOTS`` 1)
+     - 11,549
+     - 0.6 % (96,707 cells at three slots)
+   * - ``mk_bweq_lane``
+     - ``mk_bweq``
+     - ``mk_gsi_tap_sum``, the filter of one lane, one of 16
+     - 12,372
+     - 6.9 % each
+   * - ``mk_guard_wdog``
+     - ``mk_guard``
+     - ``mk_guard_wdog``, divergence watchdog
+     - 13,574
+     - 21.3 %
+   * - ``mk_nlms_loop``
+     - ``mk_nlms``
+     - ``mk_nlms_loop``, update loop of one slot, one of 3
+     - 23,008
+     - 9.9 % each
+   * - ``mk_nlms_norm``
+     - ``mk_nlms``
+     - ``mk_nlms_norm``, normalization of one slot with its ``mk_recip``, one of 3
+     - 39,367
+     - 17.0 % each
+   * - ``mk_gsi_pass1_slot2``
+     - ``mk_gsi_stage``
+     - ``mk_gsi_pass1``, Pass 1 slot 2 of stage 1 (``LOW_LANE`` 14, 104-sample window), one of 3
+     - 39,483
+     - 2.0 %
+   * - ``mk_guard_oob``
+     - ``mk_guard``
+     - ``mk_guard_oob``, out-of-band monitor
+     - 45,109
+     - 70.9 %
    * - ``mk_gsi_pass2``
-     - one Pass 2 lane of stage 1
+     - ``mk_gsi_stage``
+     - ``mk_gsi_pass2``, one Pass 2 lane of stage 1, one of 16
      - 56,153
+     - 2.8 % each
+   * - ``mk_gsi_pass1``
+     - ``mk_gsi_stage``
+     - ``mk_gsi_pass1``, Pass 1 slot 0 of stage 1 (118-sample window), one of 3
+     - 59,867
+     - 3.0 %
    * - ``mk_gsi_agsi``
-     - aGSI unit of stage 1
+     - ``mk_gsi_stage``
+     - ``mk_gsi_agsi``, aGSI unit of stage 1
      - 96,707
+     - 4.9 %
 
 The whole units are counted by ``make synth-unit`` (section 6.5) and the
-stage modules by the synthesis step of their own run. The config places the
-register-file macros (``fakeregfile_64x64``) with a halo of 2 um
-(``MACRO_PLACE_HALO``), and hold at their pins is left to the repair steps of
-the flow, like any other hold path.
+modules by the synthesis step of their own run. A unit's share is taken
+against its count in section 6.5 (``mk_gsi_stage`` 1,983,885,
+``mk_nlms`` 231,303, ``mk_bweq`` 178,543, ``mk_farrow_est`` 123,955,
+``mk_pbank`` 67,416, ``mk_guard`` 63,652). A module synthesized alone keeps
+logic that the unit shares or folds into constants, so the shares of one unit
+need not add up.
 
-7.2 Stage Modules
------------------
+The config places the register-file macros (``fakeregfile_64x64``) with a
+halo of 2 um (``MACRO_PLACE_HALO``). Every pin of this macro lies on one
+vertical edge, with the clock pins at one end, and the macro placer may flip
+a macro so that its clock pins sit in the halo at the die edge, far from any
+site for a clock buffer. After macro placement, ``syn/pnr/macro_orient.tcl``
+(the flow's ``POST_MACRO_PLACE_TCL``) therefore flips each macro within its
+own footprint so that its clock pins face the core centre. A channel between
+two macros that is narrower than a macro takes the pins of one macro only,
+because the detailed router cannot bring out the pins of two macros that face
+each other across a 4 um channel. Hold at the macro pins is left to the
+repair steps of the flow, which repair hold at both corners.
+
+7.2 Kept and Reduced Modules
+----------------------------
+
+``mk_pbank``, ``mk_guard``, ``mk_farrow_est``, ``mk_nlms`` and ``mk_bweq``
+use ``LANES`` and ``MAX_RESERVED`` from ``rtl/mk_defs.vh`` and have no
+parameter for fewer lanes or slots, so they are laid out as the modules that
+they contain. Each module run uses the file list of its unit and the
+parameters that the unit gives the module. The filter of a ``mk_bweq`` lane
+is ``mk_gsi_tap_sum`` with two slot tables that ``mk_bweq`` builds from
+``BWEQ_E`` of ``rtl/mk_coeffs.vh``. ``syn/pnr/mk_bweq_lane.mk`` rebuilds them
+from the same table when the flow starts. Tap 8 goes in the top slot, taps 9
+to 24 and -8 to 7 go on either side of the empty centre slot, the bottom slot
+stays empty, and the timing table is the unit impulse (2^20) at tap 0. Both
+tables were compared with the parameters of lane 0 of ``mk_bweq`` elaborated
+in Icarus and are equal.
 
 A stage of fewer than 16 lanes does not fit the 16-clock stage latency at the
 full filter lengths, and it stops at elaboration, so no reduced stage exists
-with all its taps. The layout therefore takes the three modules that
-``make synth-stage`` keeps, one per run, each with the parameters that stage 1
-gives it. ``syn/stage/config.mk`` holds what the three configs share. The tap
-tables are read from ``rtl/mk_coeffs.vh`` when the flow starts and passed as
-one hex literal each, because the flow hands top parameters to slang as
-``-G NAME=VALUE`` pairs split at spaces. A table that is not found, or whose
-length is wrong, stops the run. Pass 1 slot 0 has the widest window of the
-three slots. The stage logic outside the kept modules (input delay, window
-and tag histories) is not laid out.
+with all its taps. The stage is therefore laid out as the three modules that
+``make synth-stage`` keeps, each with the parameters that stage 1 gives it,
+and ``mk_gsi_agsi`` also at one slot. ``syn/stage/config.mk`` holds what these
+configs share. The tap tables are read from ``rtl/mk_coeffs.vh`` when the flow
+starts and passed as one hex literal each, because the flow hands top
+parameters to slang as ``-G NAME=VALUE`` pairs split at spaces. A table that
+is not found, or whose length is wrong, stops the run. Pass 1 slot 0 has the
+widest window of the three slots and slot 2 the narrowest. The stage logic
+outside the kept modules (input delay, window and tag histories) is not laid
+out.
+
+``mk_regs`` has 9,208 ports, because the configuration, counter and readback
+buses of every unit end in it. At 40 % utilization the die edge of the flow
+holds 3,736 pins two tracks apart, and the first run stopped in pin placement
+(``PPL-0024``). ``syn/pnr/mk_regs.mk`` therefore sets 20 % utilization and
+one track between pins, which gives 10,484 pin slots. The die is kept as
+small as the pins allow, because the read multiplexer between
+``s_apb_paddr`` and ``s_apb_prdata`` reaches every readback port.
 
 7.3 Checks
 ----------
@@ -693,10 +804,11 @@ the parasitics that the flow extracted, and writes
 ``7_corner_slack.rpt`` into the flow's report folder with the routed state of
 every net and the worst slack and failing endpoints of setup and hold at each
 corner on its own. ``scripts/pnr_table.py`` then reads the flow's reports and
-fails a run on any of the conditions below.
+the run config, and fails a run on any of the conditions below.
 
 * a report or field that it needs is missing, or a report is older than the
   step before it
+* a run config without ``PNR_UNIT``, ``PNR_UNIT_CELLS`` or ``PNR_COPIES``
 * any net not routed (``design_is_routed``)
 * a router DRC violation (``detailedroute__route__drc_errors`` of the route
   step)
@@ -706,102 +818,229 @@ fails a run on any of the conditions below.
   the SDC that the flow wrote at the end, which shows that the flow read
   ``syn/constraint.sdc``
 
-The table goes to ``build/pnr/pnr_table.txt``, one line per run with the
-configuration, the cells after synthesis and in the final layout (buffers
-and tap cells included, filler cells not), the macros, area, utilization,
-both slacks, the DRC count, the run time of the flow steps and their peak
-memory.
+The table goes to ``build/pnr/pnr_table.txt``, one line per run with the unit,
+what was laid out with its parameters and share of the unit, the cells after
+synthesis and in the final layout (buffers and tap cells included, filler
+cells not), the macros, area, utilization, both slacks, the DRC count, the run
+time of the flow steps and their peak memory. The same rows are written as a
+reStructuredText table (``pnr_table.rst``) for this section and as a Markdown
+table (``pnr_table.md``) for the README.
 
 7.4 Results
 -----------
 
-The figures below come from ``make pnr-unit RUN=<run>`` on a copy of the
-tree taken at the start of the session (commit ``4942a30``), one run at a time
-on an 8-core machine shared with other builds at a load average of 11 to 19.
-Slack is taken after routing, with the parasitics that the flow extracted,
-setup at the slow corner and hold at the fast corner. The cells are those of
-the final layout, buffers and tap cells included and filler cells not. The
-time and peak memory are those of the flow steps from synthesis to the final
-report. The flow of ``mk_ogcorr`` was started by hand with the same command
-before the rule existed, and ``make pnr-unit`` then found it complete and
-added the corner report.
+The figures below come from ``make pnr-unit RUN=<run>``, ``mk_ogcorr`` and
+``mk_ingest`` on a copy of the tree at commit ``4942a30`` and the other runs on
+a copy at commit ``157ea5c`` with the configs of this section. The machine has
+8 cores and was shared with other builds at a load average of 11 to 27, and
+up to four runs went side by side with ``NUM_CORES=3`` (``mk_ogcorr`` and
+``mk_ingest`` ran alone with eight threads). Slack is taken after routing,
+with the parasitics that the flow extracted, setup at the slow corner and hold
+at the fast corner. The time and peak memory are those of the flow steps from
+synthesis to the final report. The table is the reStructuredText output of
+``scripts/pnr_table.py`` for the runs that completed.
 
 .. list-table:: Layout per run, clock 1875 ps
    :header-rows: 1
 
    * - Run
+     - Unit
+     - Laid out
+     - Cells after synthesis
      - Cells
-     - Area
-     - Utilization
      - Setup slack, WC
      - Hold slack, BC
      - DRC
      - Time and peak memory
-   * - ``mk_ogcorr``
-     - 32,188
-     - 3,699 um2
-     - 42.5 %
-     - +174.6 ps
-     - +39.2 ps
-     - 0
-     - 2 h 4 min, 9.5 GB
+     - Result
    * - ``mk_ingest``
+     - ``mk_ingest``
+     - whole unit
+     - 4,692
      - 6,660
-     - 939 um2
-     - 48.2 %
      - +1017.8 ps
      - +31.4 ps
      - 0
      - 46 min, 3.7 GB
+     - met
+   * - ``mk_guard_resid``
+     - ``mk_guard``
+     - ``mk_guard_resid``, 8.9 % of 63,652 cells
+     - 5,650
+     - 6,311
+     - +72.2 ps
+     - +45.4 ps
+     - 0
+     - 1 h 1 min, 2.6 GB
+     - met
+   * - ``mk_pbank_div``
+     - ``mk_pbank``
+     - ``mk_pbank_div``, 9.0 % of 67,416 cells, NUM_W=23 QUO_W=20 SIDE_W=62
+     - 6,047
+     - 7,478
+     - +688.0 ps
+     - +28.5 ps
+     - 0
+     - 1 h 29 min, 3.2 GB
+     - met
+   * - ``mk_calsched``
+     - ``mk_calsched``
+     - whole unit, two register-file macros
+     - 9,809
+     - 10,376
+     - +163.7 ps
+     - +2.2 ps
+     - 0
+     - 1 h 10 min, 9.1 GB
+     - met
+   * - ``mk_gsi_agsi_slot1``
+     - ``mk_gsi_stage``
+     - ``mk_gsi_agsi``, 0.6 % of 1,983,885 cells, LANE_COUNT=16 LANE_W=4 SLOTS=1 SPACING=7 BACK_BLOCKS=4 HALF=51 TABLE_HALF=51 TAP_W=24 SAMPLE_W=18 FRAC=20 TAPS=LPF_TAPS
+     - 11,549
+     - 11,904
+     - +158.0 ps
+     - +32.0 ps
+     - 0
+     - 1 h 50 min, 3.9 GB
+     - met
+   * - ``mk_ogcorr``
+     - ``mk_ogcorr``
+     - whole unit
+     - 29,157
+     - 32,188
+     - +174.6 ps
+     - +39.2 ps
+     - 0
+     - 2 h 4 min, 9.5 GB
+     - met
 
 Every net of these runs is routed, and the SDC that the flow wrote at the end
-holds a minimum and a maximum delay on every port. The clock tree step
-repaired hold with 233 buffers at 63 endpoints in ``mk_ogcorr`` and with 906
-buffers at 354 endpoints in ``mk_ingest``. Detailed routing took most of the time and
-memory. It cleared 3,836 violations in ``mk_ogcorr`` after five iterations
-and 1,110 in ``mk_ingest`` after four, and at 29,157 cells it needed 9.5 GB
-with eight threads.
+holds a minimum and a maximum delay on every port. The other two corner
+checks also pass, with setup slack at the fast corner and hold slack at the
+slow corner of +618.0 ps and +13.0 ps for ``mk_guard_resid``, +1045.4 ps and
++31.9 ps for ``mk_pbank_div``, and +937.2 ps and +8.5 ps for
+``mk_gsi_agsi_slot1``. The router needed four iterations for ``mk_gsi_agsi_slot1``
+(1,444, 86, 29 and 0 violations) and three for ``mk_pbank_div`` (962, 34
+and 0), and five for ``mk_guard_resid`` (1,228, 181, 140, 8 and 0). With
+three threads, detailed routing of about 6,000 to 12,000 cells peaked at 2.6
+to 3.9 GB. The clock tree step repaired hold with 233 buffers at 63 endpoints
+in ``mk_ogcorr`` and with 906 buffers at 354 endpoints in ``mk_ingest``.
+Detailed routing cleared 3,836 violations in ``mk_ogcorr`` after five
+iterations and 1,110 in ``mk_ingest`` after four, and at 29,157 cells it
+needed 9.5 GB with eight threads. ``mk_calsched`` ran with four threads
+beside other layouts. Its clock tree step repaired hold with 8 buffers at 20
+register endpoints, its worst hold path at the fast corner ends at the
+write-address pins of a register-file macro, and its setup slack at the fast
+corner and hold slack at the slow corner are +569.8 ps and +21.1 ps.
+
+``mk_axis_out`` does not complete after two attempts. Its FIFO RAM takes the
+write data straight from the ports ``s_out_data`` and ``s_out_tag``, whose
+minimum input delay of 93.75 ps is counted from the ideal clock edge, while
+the clock tree balances the macro clock pins with the registers of the unit.
+The table below gives the hold path at the macro write-data pins after the
+clock tree step, before repair. The slow-corner figures, buffer counts and
+outcomes are those of ``make pnr-unit RUN=mk_axis_out``. The fast-corner
+figures and the latency come from the clock tree step replayed in OpenROAD on
+the placement of the same run.
+
+.. list-table:: Hold at the mk_axis_out macro write-data pins, clock 1875 ps
+   :header-rows: 1
+
+   * - Macro orientation
+     - Clock latency at the macro, BC
+     - Worst hold, BC
+     - Worst hold, WC
+     - Hold buffers
+     - Outcome
+   * - as placed (R180, MX), first attempt
+     - 222 ps
+     - -155.1 ps
+     - -189.6 ps
+     - 871
+     - buffer limit at -127.1 ps
+   * - clock pins towards the core, second attempt
+     - 91 to 146 ps
+     - -82.2 ps
+     - -123.1 ps
+     - 866
+     - buffer limit at -20.9 ps
+
+With the macros as placed, 159 ps of the 222 ps latency is wire, because the
+clock pins sat 2.3 um above the die edge and the nearest clock buffer was
+26 um or more away. Turned towards the core, the macro branch is balanced
+with the register tree, and each of the 293 write-data pins still needs 50 to
+130 ps of extra delay to cover the 50 ps hold of the macro, most of it at the
+slow corner. The repair stops at the resizer's limit on buffers (20 % of the
+instances). A run between the two, with the clock pins of two macros facing
+each other across one channel, stopped in detailed routing with no path
+(``DRT-0255``), which gave the channel rule of section 7.1.
 
 7.5 Not Laid Out
 ----------------
 
-The runs below were not made in the session, or cannot be made yet.
+The runs below have no complete layout. A run stopped before it could finish
+in the session is not counted as an attempt.
 
-.. list-table:: Units without a layout figure
+.. list-table:: Runs without a layout figure
    :header-rows: 1
 
-   * - Unit
+   * - Run
      - Cells after synthesis
-     - Reason
-   * - ``mk_axis_out``
-     - 3,025
-     - first attempt stopped in the clock tree step (below)
-   * - ``mk_calsched``, ``mk_regs``
-     - 9,809, 28,042
-     - whole-unit runs of ``make pnr`` not yet made
+     - State
+   * - ``mk_regs``
+     - 28,042
+     - second attempt still running at the end of the session (the first
+       stopped in pin placement, section 7.2). Its intermediate metric
+       reports took about 20 minutes each, so after placement it was resumed
+       with ``SKIP_REPORT_METRICS=1`` up to routing, and the final report
+       runs as usual. The clock tree step found all 32 failing setup
+       endpoints at ``s_apb_prdata``, at -351.4 ps, and its repair had
+       reached -160.3 ps at best after 800 iterations when this was
+       written. The read path runs from
+       ``s_apb_paddr`` through the multiplexer of every readback port to
+       ``s_apb_prdata`` with no register, within the 750 ps that the port
+       delays leave, and it had +126.5 ps after synthesis.
+   * - ``mk_guard_wdog``
+     - 13,574
+     - second attempt in detailed routing at the end of the session. The
+       first stopped in pin placement at 3,552 ports against 3,028 pin
+       slots, and ``syn/pnr/mk_guard_wdog.mk`` now places the pins one track
+       apart.
+   * - ``mk_cos_lookup``
+     - 8,162
+     - stopped in detailed routing, not an attempt. Iteration 0 of the router
+       took 80 minutes with three threads and left more than 7,400 violations
+       at 90 %, although global routing had no overflow at 39 % utilization,
+       so the run could not finish in the session. The cosine table is dense
+       in pins, and a lower utilization is the first change to try.
+   * - ``mk_bweq_lane``, ``mk_nlms_loop``, ``mk_nlms_norm``,
+       ``mk_gsi_pass1_slot2``
+     - 12,372, 23,008, 39,367, 39,483
+     - not started, because they could not finish in the session beside the
+       runs above
+   * - ``mk_guard_oob``
+     - 45,109
+     - above 40,000 cells, and ``mk_guard_oob`` has no parameter for a
+       smaller size
    * - ``mk_gsi_pass1``, ``mk_gsi_pass2``, ``mk_gsi_agsi``
      - 59,867, 56,153, 96,707
      - above 40,000 cells, and detailed routing at the rate of ``mk_ogcorr``
-       would need about 18 to 32 GB with eight threads
-   * - ``mk_pbank``, ``mk_guard``, ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq``
-     - 67,416, 64,237, 123,955, 231,303, no figure
-     - above 40,000 cells with no parameter for fewer lanes, slots or
-       sub-ADCs, because ``LANES`` is a constant of ``mk_defs.vh``
+       would need about 18 to 32 GB with eight threads. Pass 2 is one lane
+       already. The stage runs under 40,000 cells are Pass 1 slot 2 and aGSI
+       at one slot.
+   * - ``mk_axis_out``
+     - 3,025
+     - both attempts stopped in the clock tree step at the hold of the macro
+       write-data pins (section 7.4)
    * - glue of ``mk_top``
-     - 109
-     - its cells sit between the units, which the flow has no abstracts of
+     - 0
+     - instances and wires only, so there is nothing to place
 
-In ``mk_axis_out`` the macro placer placed the five register-file macros
-with a halo of 2 um on every side. After the clock tree, hold at the
-write-data pins of the macros was -189.6 ps at 456 endpoints, against
-+10.7 ps with ideal clocks after synthesis. The clock tree drives the ten
-macro clock pins from their own branch, with an average sink wire of 94 um
-against 36 um for the flops, and its latency balancing inserted no delay
-buffer. Hold repair inserted 871 buffers, reached -127.1 ps and stopped at
-the buffer limit of the flow (``RSZ-0060``), which fails the step. Hold at
-macro pins is therefore not yet repaired by the flow, and the run of
-``mk_calsched`` (+1.4 ps at a macro pin after synthesis) is expected to meet
-the same skew.
+The modules that ``mk_pbank``, ``mk_guard``, ``mk_farrow_est``, ``mk_nlms``
+and ``mk_bweq`` contain cover only part of each unit, even where every module
+is laid out. Their registers and the logic between the modules (for example
+the bank arrays of ``mk_pbank`` and the estimator state of ``mk_nlms``) have
+no layout run.
 
 8. Mutation Testing
 ===================
@@ -1008,7 +1247,7 @@ so CI on two cores is close to its limit.
 =========================
 
 The synthesized netlists are simulated in two ways, outside CI. ``make gate``
-builds the top-level testbench under Verilator with unit netlists in place of
+builds the top-level testbench under Verilator with netlists in place of
 their RTL and compares every beat of each test with the bit-accurate model.
 ``make gate-reset`` starts each unit netlist in Icarus with every flop and
 macro word unknown and checks that its control outputs are known after
@@ -1029,57 +1268,98 @@ layout run.
      - Netlist
    * - every unit of ``make synth-unit``
      - ``build/syn/unit/<unit>/results/asap7/<unit>/base/1_2_yosys.v``
-   * - ``mk_gsi_stage``
+   * - ``mk_gsi_stage`` and its kept modules
      - ``build/syn/stage/results/asap7/mk_gsi_stage/base/1_2_yosys.v``
    * - glue of ``mk_top``
      - ``build/syn/glue/results/asap7/mk_top/base/1_2_yosys.v``
 
-A netlist is used only when no source it was built from is newer than it
-(the ``.v`` files of ``rtl/<unit>.f`` and every header they include), or when
-its ``rtl_state.txt`` digest equals that of the present sources. A missing or
-older netlist is reported as not run and fails the target.
+Before each run, ``gate.mk`` computes the digest of the present sources and
+flow settings of every unit by the recipe that ``make synth`` uses for its
+``rtl_state.txt``. A netlist is used only when the digest stored beside it is
+the same. A netlist without a stored digest is used only when no source it
+was built from is newer than it. A missing or different netlist is reported
+as not run and fails the target.
 
 The cells are simulated with the five behavioral files of the ASAP7 PDK in
 ``$(FLOW_HOME)/platforms/asap7/verilog/stdcell`` (``AO``, ``INVBUF``, ``OA``,
 ``SEQ`` and ``SIMPLE``), read where they lie. Their flops are user-defined
-primitives, which start unknown in Icarus and which Verilator 5.052 runs from
-their tables, and the delayed data and clock nets of their ``$setuphold``
-checks take the values of the pins in both simulators. No patched copy is
-needed. Specify blocks are ignored, so both simulations have zero delay. The
-register-file macros use ``dv/sim_models/fakeregfile_64x64.v``.
+primitives, which start unknown in Icarus. Verilator 5.052 runs the flop
+primitive with a scheduling fault, so ``make gate`` replaces the ``SEQ`` file
+by ``dv/gate/asap7_dff_verilator.v``, a model of ``DFFHQx4_ASAP7_75t_R``, the
+only flop cell of the netlists, and ``gate.py sim --pdk-flops`` keeps the
+PDK primitives. With the primitives, the ``mk_pbank`` netlist wrote its bank
+entries one item late under Verilator, in ``top.smoke`` and in a side-by-side
+run of its RTL and netlist on one random stimulus, while Icarus found the
+netlist equal to the RTL on the same bench (19 and 17 commits, 156,000 output
+samples each). With the model, Verilator found it equal as well. A netlist
+that uses any other flop cell does not build under Verilator. Specify blocks
+are ignored, so both simulations have zero delay. The register-file macros
+use ``dv/sim_models/fakeregfile_64x64.v``.
 
 11.2 Beat-for-Beat Runs
 -----------------------
 
-``scripts/run_tests.py`` builds ``tb_top`` from ``dv/tb/files.f``. ``make
-gate`` writes a copy of that list for each build, without every RTL file that
-defines a module of the netlist and without the checkers bound to those
-modules, because they read internal signals that a flat netlist no longer has.
-It adds the cell models and the netlists and builds with the flags of
-``make test`` without coverage, plus ``--timescale 1ns/1ps`` for the
-netlists, which carry no timescale. Each test of ``GATE_TESTS`` (``smoke`` and
-``mode_change``) then runs and is checked by ``dv/tb/check.py`` as in
-``make test``, so every beat, strobe, DAC word and APB response is compared
-with the bit-accurate model.
+``make gate`` writes a copy of ``dv/tb/files.f`` for each build, without
+every RTL file that defines a module of the netlist and without the checkers
+bound to those modules, because they read internal signals that a flat
+netlist no longer has. It adds the cell models and the netlists and builds
+with the flags of ``make test`` without coverage, plus ``--timescale
+1ns/1ps`` for the netlists, which carry no timescale, and ``-CFLAGS -O0``.
+Without C++ optimization a build of the testbench with one netlist took 9 to
+14 minutes in the runs below, against 31 to 47 minutes at ``-Os`` in an
+earlier session, and a test runs for less than a minute. Each test of
+``GATE_TESTS`` (``smoke`` and ``mode_change``) then runs and is checked by
+``dv/tb/check.py`` as in ``make test``, so every beat, strobe, DAC word and
+APB response is compared with the bit-accurate model.
 
 Each word of ``GATE_UNITS`` is one Verilator build, and units joined by ``+``
-share it, with the rest of the design in RTL. The default groups keep each
-build below about 60,000 gate cells: ``mk_ingest``, ``mk_calsched`` and
-``mk_axis_out`` together, ``mk_ogcorr`` with ``mk_regs``, and every other unit,
-the stage and the glue alone. A build of six units (142,000 cells) passed
-5.9 GB of Verilator memory before the kernel stopped it on the shared
-machine, and the testbench with the stages in RTL already takes 2.3 GB, so
-the whole design was never one build. A stage netlist has about two million
-cells. The table of each run is written to ``build/gate/sim_table.txt`` and
-``build/gate/sim_results.json``.
+share it, with the rest of the design in RTL. A build needs about 2.3 GB
+plus 20 KB per gate cell, so the whole design (about 12.6 million cells with
+six stages) is never one build. The entries of ``GATE_UNITS`` are listed
+below.
+
+.. list-table:: Entries of GATE_UNITS
+   :header-rows: 1
+
+   * - Entry
+     - Netlist in the build
+   * - ``mk_<unit>``
+     - the unit netlist, in place of every instance of the unit
+   * - ``glue``
+     - the netlist of ``mk_top``, which holds only the unit instances and
+       their wires
+   * - ``stage.top``
+     - the own module of the stage netlist (20,054 cells) in stage 1, with
+       its kept modules in RTL
+   * - ``stage.agsi``
+     - the kept aGSI module in ``u_stage_1.agsi_i``
+   * - ``stage.pass1_0`` to ``stage.pass1_2``
+     - the kept Pass 1 slot module in ``u_stage_1.g_pass1[<slot>].pass1_i``
+   * - ``stage.pass2``
+     - the kept Pass 2 lane module in ``u_stage_1.g_pass2[0].pass2_i``
+
+A stage netlist has 1,983,885 cells, so the stage runs one kept module at a
+time. For a kept module, ``gate.py`` copies that module out of the stage
+netlist under a plain name and writes a copy of ``rtl/mk_gsi_stage.v`` in
+which the one instance becomes an if-generate that picks the netlist module
+in stage 1 and the RTL module in every other stage and lane. The Pass 2 lane
+module is the same for all sixteen lanes, so lane 0 takes it. For
+``stage.top``, ``gate.py`` renames the RTL stage, adds a module
+``mk_gsi_stage`` with the same parameters and ports that picks the netlist
+in stage 1 and the RTL stage elsewhere, and gives every kept module name of
+the netlist a module that holds the RTL module with the parameters of the
+stage. The checker bound to ``mk_gsi_stage`` stays in every stage run. The
+table of each run is merged into ``build/gate/sim_table.txt`` and
+``build/gate/sim_results.json``, one row per entry.
 
 11.3 X-Start Reset Check
 ------------------------
 
-``make gate-reset`` runs each unit netlist alone. The whole of ``mk_top`` is
-not run in Icarus, because one stage in RTL did not finish compiling within
-five minutes and the stage netlist has about two million cells. The bench
-``dv/gate/tb_gate_reset.v`` includes ``gate_unit.vh``, which
+``make gate-reset`` runs each netlist of ``GATE_RESET_UNITS`` alone. The
+whole of ``mk_top`` is not run in Icarus, because one stage in RTL did not
+finish compiling within five minutes, and the stage netlist is not run
+whole, because the Icarus compiler passed 10 GB within one minute on it. The
+bench ``dv/gate/tb_gate_reset.v`` includes ``gate_unit.vh``, which
 ``dv/gate/gate.py`` writes into the run folder from the netlist ports and
 ``dv/gate/reset_ports.txt``. That file gives each port one of the roles
 below.
@@ -1100,11 +1380,11 @@ below.
      - every other input except ``clk`` and ``rst_n`` is driven X
 
 An ``idle`` or ``known`` input names its source, which must be a checked
-output of another unit or a port of ``mk_top``, so the checks of all units
-together cover the chain. The checked outputs are ``m_axis_tvalid``,
-``m_axis_tuser``, ``cal_inject``, ``irq``, ``s_apb_pready``,
-``s_apb_pslverr``, the tag valid bit at every unit boundary, and the valids,
-strobes, counters, configuration and commands that pass between units.
+output of another unit or a port of ``mk_top``. The checked outputs are
+``m_axis_tvalid``, ``m_axis_tuser``, ``cal_inject``, ``irq``,
+``s_apb_pready``, ``s_apb_pslverr``, the tag valid bit at every unit
+boundary, and the valids, strobes, counters, configuration and commands that
+pass between units.
 
 The bench holds ``rst_n`` low for four clock edges, as the top-level
 testbench does, and then samples every checked output 2 ns before each of the
@@ -1117,125 +1397,150 @@ first edge every reset flop and at least one checked output must be
 unknown, or the run fails, because a start that is not X proves nothing.
 ``gate.py reset --x-inputs`` also drives the data ports of ``mk_top`` X.
 
+The stage is checked as its own module with every kept module replaced by a
+module whose outputs are always X. The kept modules hold only datapath
+without reset, and the tags and their valid bits are made in the stage's own
+module, so a valid bit that is known with X from every kept module does not
+depend on them. The glue holds no cells, so its check reads the netlist of
+``mk_top``. Every ``idle`` or ``known`` input of every unit instance must be
+wired to an output that the check of its own unit finds known (or to a port
+of ``mk_top`` where the row names one), and every top-level control output
+listed above to a checked unit output. This closes the chain of the per-unit
+checks.
+
 A flop without reset whose input is known while ``rst_n`` is low becomes
 known during reset, so the check finds a missing reset only on state that
 holds its own value, such as a counter, a pointer or a sticky flag, or that is
 loaded from other unknown state, and only where the unknown value reaches a
 checked output within 128 idle cycles. An unknown status bit behind an enable
-that resets to zero, for example, is not seen. ``make gate-reset-break`` shows that the
-check can fail. It copies one netlist (``GATE_BREAK_UNIT``, default
-``mk_ingest``), ties the reset input of the gate in front of one flop in the
-fan-in of ``GATE_BREAK_PORT`` (default ``ovr_sticky[0]``) to its inactive
-level, taking flops in a feedback loop first, and passes only when the check
-fails on that copy.
+that resets to zero, for example, is not seen. ``make gate-reset-break`` shows
+that the check can fail. It copies one netlist (``GATE_BREAK_UNIT``, default
+``mk_ingest``, or the stage's own module for ``mk_gsi_stage``), ties the reset
+input of the gate in front of one flop in the fan-in of ``GATE_BREAK_PORT``
+(default ``ovr_sticky[0]``) to its inactive level, taking flops in a feedback
+loop first, and passes only when the check fails on that copy.
 
 11.4 Results
 ------------
 
-The results below were measured on netlists of ``make synth-unit`` taken
-during one session on a machine shared with other jobs, by ``make gate``
-(``GATE_UNITS`` as named in the table) and by ``make gate-reset``. Each
-build holds the named netlists and every other unit in RTL, and its memory
-is the peak of the Verilator process.
+The results below were measured by ``make gate`` and ``make gate-reset`` on
+the netlists of one ``make synth`` run of the committed RTL, with
+``mk_axis_out`` synthesized again after its ``TUSER`` reset change, on a
+machine shared with layout runs and other builds. The memory is the peak of
+the Verilator process. Rows marked as an earlier run come from the netlists
+of ``make synth-unit`` that are identical to these files, built with the
+PDK flop primitives and ``-Os``.
 
 .. list-table:: Gate-level results
    :header-rows: 1
 
-   * - Unit
+   * - Netlist
      - Cells
      - Verilator build
      - ``smoke`` and ``mode_change``
      - X-start check
    * - ``mk_ingest``
      - 4,692
-     - alone, 31 min, 2.5 GB
+     - earlier run, alone, 31 min, 2.5 GB
      - exact match, 3,215 and 3,110 records
      - passed, 140 reset flops
    * - ``mk_calsched``
      - 9,809
-     - with ``mk_axis_out``, 23 min, 2.6 GB
-     - exact match, 3,215 and 3,110 records
+     - earlier run, with ``mk_axis_out``, 23 min, 2.6 GB
+     - exact match
      - passed, 212 reset flops
    * - ``mk_axis_out``
-     - 3,025
-     - with ``mk_calsched``
-     - exact match
-     - failed, ``m_axis_tuser`` unknown from reset to the first beat
+     - 2,949
+     - with the glue, ``mk_ingest`` and ``mk_calsched``, 1.8 GB
+     - ``smoke`` exact match, ``mode_change`` see the glue
+     - passed, 28 reset flops
    * - ``mk_ogcorr``
      - 29,157
-     - with ``mk_regs``, 47 min, 3.5 GB
-     - exact match, 3,215 and 3,110 records
+     - earlier run, with ``mk_regs``, 47 min, 3.5 GB
+     - exact match
      - passed, 88 reset flops
    * - ``mk_regs``
      - 28,042
-     - with ``mk_ogcorr``
+     - earlier run, with ``mk_ogcorr``
      - exact match
      - passed, 492 reset flops
    * - ``mk_pbank``
      - 67,416
-     - stopped by the kernel for lack of memory (with five other units, at
-       5.9 GB)
-     - not run
+     - alone, 570 s, 3.4 GB
+     - exact match (with the PDK flop primitives, 1,357 beats of ``smoke``
+       differed, see 11.1)
      - passed, 4,721 reset flops
-   * - ``mk_farrow_est``
-     - 123,955
-     - not run
-     - not run
-     - passed, 26 reset flops
    * - ``mk_guard``
      - 63,652
-     - not run
-     - not run
+     - alone, 584 s, 3.6 GB, PDK flop primitives
+     - exact match
      - passed, 451 reset flops
+   * - ``mk_farrow_est``
+     - 123,955
+     - not run, the build was stopped twice for lack of memory
+     - not run
+     - passed, 26 reset flops
    * - ``mk_nlms``
-     - 271,546
+     - 231,303
      - not run
      - not run
-     - passed on a copy, 99 reset flops (see the notes)
+     - passed, 93 reset flops
    * - ``mk_bweq``
-     - no netlist
+     - 178,543
      - not run
      - not run
+     - passed, 264 reset flops
+   * - stage, own module (``stage.top``)
+     - 20,054
+     - 526 s, 4.3 GB
+     - exact match
+     - passed with the kept modules as X sources, 1,223 reset flops
+   * - stage, Pass 2 lane (``stage.pass2``)
+     - 94,155
+     - in lane 0 of stage 1, 831 s, 4.2 GB
+     - exact match
+     - no reset, datapath only
+   * - stage, aGSI (``stage.agsi``)
+     - 177,410
      - not run
-   * - ``mk_gsi_stage``
-     - no netlist
+     - not run
+     - no reset, datapath only
+   * - stage, Pass 1 slot 2 (``stage.pass1_2``)
+     - 75,793
+     - in slot 2 of stage 1, 693 s, 3.9 GB
+     - exact match
+     - no reset, datapath only
+   * - stage, Pass 1 slots 0 and 1
+     - 102,029 and 102,119
      - not run
      - not run
-     - not run
+     - no reset, datapath only
    * - glue of ``mk_top``
-     - no netlist
-     - not run
-     - not run
-     - no bench
+     - 0
+     - with ``mk_ingest``, ``mk_calsched`` and ``mk_axis_out``, 1.8 GB
+     - ``smoke`` exact match, ``mode_change`` 339 beats differ (see below)
+     - wiring check passed, 16 instances
 
-``make gate-reset`` over the units with netlists took 135 s and 1.3 GB.
-The notes below go with the table.
+``make gate-reset`` took 5 min 15 s as the sum of the runs of each netlist
+(the nlms run 74 s, bweq 57 s, every other under 40 s), because the one
+run of all netlists was stopped for lack of memory beside other jobs. The
+notes below go with the table.
 
-* ``m_axis_tuser`` comes from the offer register of ``mk_axis_out``, which
-  also holds ``m_axis_tdata`` and is not reset, so it stays unknown until the
-  first beat is offered. The RTL behaves the same way.
-* ``fe_lms`` of ``mk_farrow_est`` leaves a five-stage pipeline of
-  ``CTRL.EST_LMS`` without reset, so it is unknown in the first cycle after
-  a four-clock reset. It is not a checked output, because it is read only
-  with ``fe_slot_use``, like ``fe_mu`` and ``fe_zeta``.
-* ``make gate-reset-break`` was run on eight netlists, each with the reset
-  of the flop it picks in the fan-in of one output taken out. The check
-  failed, as it must, on ``mk_ingest`` (``ovr_sticky[0]``) and
-  ``mk_axis_out`` (``m_axis_tvalid``, flop ``offer_valid_reg``). It passed on
-  ``mk_regs`` (``irq``, flop ``irq_status_reg[5]``, masked by
-  ``IRQ_ENABLE``, which resets to zero), ``mk_ogcorr`` (``m_x_tag[0]``, a
-  pipeline flop loaded with the idle input during reset), ``mk_calsched``
-  (``fill_reg[5]``), ``mk_pbank`` (``issue_item_reg[0]``), ``mk_guard``
-  (``u_wdog.wd_floor[23]``) and ``mk_farrow_est`` (``pass_age_reg[8]``),
-  whose unknown values did not reach a checked output in 128 idle cycles.
-  The flop whose reset gate was taken out is no longer a reset flop of the
-  copy, so the state check does not see it either.
-* The ``mk_nlms`` netlist was made before a change of ``mk_defs.vh`` and
-  ``mk_gsi_csa.v`` that removed two constants it does not use and renamed a
-  function input, so ``make gate-reset`` refuses it as older than its RTL. A
-  copy of it with a new file date, given through ``GATE_NETLISTS``, passed
-  the check. ``mk_bweq``
-  was not synthesized (its synthesis has no figure). Several
-  top-level builds of other jobs and a layout run filled the 24 GB during the
-  session, and the kernel stopped two gate-level builds for lack of memory,
-  so the Verilator runs were limited to the units in the table.
+* The glue netlist instantiates the six stages without the ``STAGE``
+  parameter, because ``make synth-glue`` maps ``mk_top`` with the units as
+  black boxes. Every stage then runs as stage 1, so with one to five
+  iterations the stages above the count are not bypassed. In
+  ``top.mode_change`` exactly the beats of the 3, 5 and 2 iteration phases
+  differ, by one LSB at reconstructed lanes. The same holds for any design
+  assembled from the ``make synth`` netlists, which have a stage netlist for
+  ``STAGE`` 1 only.
+* The glue build reused the Verilator output of an attempt that was stopped
+  for lack of memory during its C++ build, so its time is that of the C++
+  build alone (142 s).
+* ``make gate-reset-break`` failed the check on the stage's own module
+  (``m_x_tag[0]``, flop ``entry_data.tags[616]``) only with one reset edge
+  (``--reset-cycles 1``). With four, the flop is loaded from a reset
+  neighbour during reset.
+* The ``mk_nlms`` and ``mk_farrow_est`` netlists are of the committed RTL. A
+  change of their sources makes the digest check refuse them until ``make
+  synth-unit`` runs again.

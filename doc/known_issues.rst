@@ -104,19 +104,32 @@ are reported without failing it. The open items are listed in the table.
        section 7.4). Meeting hold needs a change outside the layout settings,
        such as a minimum input delay that includes the clock latency of the
        driving unit, or write data taken from a register of the unit.
-   * - Layout covers two units
-     - Only ``mk_ogcorr`` and ``mk_ingest`` were laid out, and both meet every
-       layout check (``make pnr-unit``, Merak-TIADC Build and Check Flow,
-       section 7.4). ``mk_calsched`` and ``mk_regs`` were not run. A stage with
-       fewer than 16 lanes stops at elaboration at full filter length, so the
-       stage goes as its kept modules, which have 59,867 (Pass 1 slot 0),
-       56,153 (Pass 2 lane) and 96,707 (aGSI) cells and were synthesized but
-       not laid out, because their detailed routing would need about 18 to
-       32 GB. ``mk_pbank``, ``mk_guard``, ``mk_farrow_est``, ``mk_nlms`` and
-       ``mk_bweq`` are above 40,000 cells and have no parameter for fewer
-       lanes, slots or sub-ADCs, so they have no layout configuration. The
-       glue of ``mk_top`` is not laid out, because the flow has no abstracts
-       of the units around it.
+   * - Layout covers part of the design
+     - Six runs meet every layout check (Merak-TIADC Build and Check Flow,
+       section 7.4): ``mk_ingest``, ``mk_ogcorr`` and ``mk_calsched`` whole,
+       and ``mk_guard_resid``, ``mk_pbank_div`` and ``mk_gsi_agsi`` at one
+       slot (8.9 % of ``mk_guard``, 9.0 % of ``mk_pbank``, 0.6 % of the
+       stage). ``mk_axis_out`` misses hold after two attempts (item above).
+       ``mk_regs`` and ``mk_guard_wdog`` (second attempts) did not finish in
+       the session, and ``mk_cos_lookup`` did not route in time.
+       ``mk_bweq_lane``, ``mk_nlms_loop``, ``mk_nlms_norm`` and
+       ``mk_gsi_pass1_slot2`` were not run. ``mk_guard_oob`` (45,109 cells),
+       Pass 1 slot 0, one Pass 2 lane and aGSI at three slots are above
+       40,000 cells and were not run. The logic of the larger units outside
+       their sub-modules has no layout run (section 7.5).
+   * - The ``mk_regs`` read path fails setup in layout
+     - ``s_apb_prdata`` is combinational from ``s_apb_paddr`` through the
+       multiplexer of every readback port, in the 750 ps that the port
+       delays leave. After the clock tree step of the second layout attempt
+       all 32 bits failed at -351.4 ps, and repair had reached -160.3 ps at
+       best when the session ended (``make pnr-unit RUN=mk_regs``). It had
+       +126.5 ps after synthesis. Registering the read data in the setup
+       phase, as ``PSLVERR`` already is, would remove the path and changes the
+       cycle in which readback values are sampled.
+   * - ``mk_cos_lookup`` does not route in the session
+     - Its first detailed routing iteration took 80 minutes with three
+       threads at 39 % utilization and left more than 7,400 violations, with
+       no overflow in global routing. A lower utilization is the next try.
    * - Gate-level simulation covers part of the design
      - ``make gate`` matched the model exactly in ``top.smoke`` and
        ``top.mode_change`` with the ``mk_ingest``, ``mk_calsched``,

@@ -8,7 +8,9 @@ Each argument is NAME=FOLDER, where FOLDER is the WORK_HOME of one flow run.
 A run passes when every net is routed, the router leaves no DRC violation,
 setup slack at the slow corner and hold slack at the fast corner are not
 negative, and the final SDC holds a minimum and a maximum delay on every port
-other than the clock. A missing report or field fails the run.
+other than the clock. A missing report or field fails the run. The table is
+written as text, and beside it as a reStructuredText list-table (.rst) and a
+Markdown table (.md).
 """
 
 import argparse
@@ -22,6 +24,7 @@ PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?([^\
 DELAY = re.compile(r"^set_(input|output)_delay\s.*\[get_ports \{([^}]+)\}\]")
 SYNTH_CELLS = re.compile(r"^\s*(\d+)\s+[\d.Ee+]+\s+cells$")
 TOP_PARAMS = re.compile(r"^\s*(?:export\s+)?VERILOG_TOP_PARAMS\s*:?=\s*(.*)$")
+SHARE_FIELD = re.compile(r"^\s*(PNR_UNIT|PNR_UNIT_CELLS|PNR_COPIES)\s*:?=\s*(\S+)\s*$")
 STEP_LOG = re.compile(r"^[1-6]_.*\.log$")
 
 
@@ -112,16 +115,42 @@ def run_time(folder):
 
 
 def configuration(name, design, configs):
-    """Top parameters that a run config of syn/pnr sets, or the whole unit."""
+    """Parameters, unit and copies per unit of a run.
+
+    A run without a config of syn/pnr is a whole unit. A config names its
+    unit, the unit's cells after make synth and the copies of the module in
+    the unit (PNR_UNIT, PNR_UNIT_CELLS, PNR_COPIES).
+    """
     config = configs / f"{name}.mk"
     if not config.is_file():
-        return f"{design} whole"
-    for line in config.read_text().replace("\\\n", " ").splitlines():
+        return {"params": "", "unit": design, "unit cells": None, "copies": 1}
+    text = config.read_text().replace("\\\n", " ")
+    fields, params = {}, ""
+    for line in text.splitlines():
         match = TOP_PARAMS.match(line)
         if match:
             words = re.sub(r"\$\((\w+)\)", r"\1", match.group(1)).split()
-            return design + " " + " ".join(f"{key}={value}" for key, value in zip(words[::2], words[1::2]))
-    return f"{design} whole" if name == design else f"{design} kept module"
+            params = " ".join(f"{key}={value}" for key, value in zip(words[::2], words[1::2]))
+        match = SHARE_FIELD.match(line)
+        if match:
+            fields[match.group(1)] = match.group(2)
+    for key in ("PNR_UNIT", "PNR_UNIT_CELLS", "PNR_COPIES"):
+        if key not in fields:
+            raise Missing(f"{config.name}: {key} missing")
+    return {"params": params, "unit": fields["PNR_UNIT"],
+            "unit cells": int(fields["PNR_UNIT_CELLS"]), "copies": int(fields["PNR_COPIES"])}
+
+
+def describe(design, figures, markup=""):
+    """What the run is, in words."""
+    run = figures["run"]
+    if run["unit cells"] is None or (design == run["unit"] and not run["params"]):
+        return "whole unit"
+    share = 100.0 * figures["synth"] / run["unit cells"]
+    kind = "reduced unit" if design == run["unit"] else f"{markup}{design}{markup}"
+    copies = f", 1 of {run['copies']}" if run["copies"] > 1 else ""
+    text = f"{kind}{copies}, {share:.1f} % of {run['unit cells']:,} cells"
+    return text + (f", {run['params']}" if run["params"] else "")
 
 
 def check_order(paths):
@@ -152,7 +181,7 @@ def row(name, folder, configs):
     seconds, memory = run_time(folder)
 
     figures = {
-        "config": configuration(name, design, configs),
+        "run": configuration(name, design, configs),
         "synth": synth,
         "cells": int(metric(metrics, "finish__design__instance__count__stdcell")),
         "macros": int(metric(metrics, "finish__design__instance__count__macros")),
@@ -176,43 +205,93 @@ def row(name, folder, configs):
     if loose:
         misses.append(f"{len(loose)} ports without min and max delay ({loose[0]})")
     figures["result"] = "met" if not misses else "missed: " + ", ".join(misses)
+    figures["design"] = design
+    figures["unit"] = figures["run"]["unit"]
     return figures
+
+
+# -----------------------------------------------------------------------------
+# Tables
+# -----------------------------------------------------------------------------
+HEADINGS = ["Run", "Unit", "Laid out", "Cells after synthesis", "Cells", "Setup slack, WC",
+            "Hold slack, BC", "DRC", "Time and peak memory", "Result"]
+
+
+def spoken_time(seconds):
+    hours, rest = divmod(int(seconds), 3600)
+    return f"{hours} h {rest // 60} min" if hours else f"{rest // 60} min"
+
+
+def table_columns(figures, markup):
+    return [
+        f"{markup}{figures['name']}{markup}",
+        f"{markup}{figures['unit']}{markup}",
+        describe(figures["design"], figures, markup),
+        f"{figures['synth']:,}",
+        f"{figures['cells']:,}",
+        f"{figures['setup']:+.1f} ps",
+        f"{figures['hold']:+.1f} ps",
+        f"{figures['drc']}",
+        f"{spoken_time(figures['time'])}, {figures['memory'] / 1024:.1f} GB",
+        figures["result"],
+    ]
+
+
+def rst_table(rows):
+    lines = [".. list-table:: Layout per run, clock 1875 ps", "   :header-rows: 1", ""]
+    for columns in [HEADINGS] + [table_columns(figures, "``") for figures in rows]:
+        lines.append(f"   * - {columns[0]}")
+        lines += [f"     - {column}" for column in columns[1:]]
+    return "\n".join(lines) + "\n"
+
+
+def markdown_table(rows):
+    lines = ["| " + " | ".join(HEADINGS) + " |", "|" + "---|" * len(HEADINGS)]
+    lines += ["| " + " | ".join(table_columns(figures, "`")) + " |" for figures in rows]
+    return "\n".join(lines) + "\n"
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--out", required=True, help="table file")
+    parser.add_argument("--out", required=True, help="table file, .rst and .md are written beside it")
     parser.add_argument("--configs", default="syn/pnr", help="folder of the run configs")
     parser.add_argument("runs", nargs="+", help="NAME=FOLDER")
     args = parser.parse_args()
 
-    header = (f"{'run':22} {'synth':>8} {'cells':>8} {'macros':>6} {'area um2':>9} {'util %':>6} "
-              f"{'WC setup':>9} {'BC hold':>8} {'DRC':>4} {'time':>8} {'peak GB':>7}  "
-              f"{'result':20}  configuration")
+    header = (f"{'run':20} {'unit':14} {'synth':>7} {'cells':>7} {'macros':>6} {'area um2':>8} "
+              f"{'util %':>6} {'WC setup':>9} {'BC hold':>8} {'DRC':>4} {'time':>6} {'peak GB':>7}  "
+              f"{'result':20}  laid out")
     lines = ["Layout per run, clock 1875 ps, slack in ps after routing with extracted "
              "parasitics, time in h:min", "", header, "-" * len(header)]
-    status = 0
+    status, complete = 0, []
     for item in args.runs:
         name, _, folder = item.partition("=")
         try:
             figures = row(name, Path(folder), Path(args.configs))
         except (Missing, OSError, ValueError) as error:
-            lines.append(f"{name:22} not complete: {error} in {folder}")
+            lines.append(f"{name:20} not complete: {error} in {folder}")
             print(f"ERROR: {name}: {error} in {folder}")
             status = 1
             continue
         if figures["result"] != "met":
             print(f"ERROR: {name}: {figures['result']}")
             status = 1
+        figures["name"] = name
+        complete.append(figures)
         hours, rest = divmod(int(figures["time"]), 3600)
-        lines.append(f"{name:22} {figures['synth']:>8} {figures['cells']:>8} {figures['macros']:>6} "
-                     f"{figures['area']:>9.0f} {figures['util']:>6.1f} {figures['setup']:>9.1f} "
-                     f"{figures['hold']:>8.1f} {figures['drc']:>4} {hours:>5}:{rest // 60:02d} "
-                     f"{figures['memory'] / 1024:>7.1f}  {figures['result']:20}  {figures['config']}")
+        lines.append(f"{name:20} {figures['unit']:14} {figures['synth']:>7} {figures['cells']:>7} "
+                     f"{figures['macros']:>6} {figures['area']:>8.0f} {figures['util']:>6.1f} "
+                     f"{figures['setup']:>9.1f} {figures['hold']:>8.1f} {figures['drc']:>4} "
+                     f"{hours:>3}:{rest // 60:02d} {figures['memory'] / 1024:>7.1f}  "
+                     f"{figures['result']:20}  {describe(figures['design'], figures)}")
     lines += ["", "synth: cells after synthesis; cells: standard cells of the final layout, "
-              "buffers and tap cells included, filler cells not; peak: largest step"]
-    Path(args.out).parent.mkdir(parents=True, exist_ok=True)
-    Path(args.out).write_text("\n".join(lines) + "\n")
+              "buffers and tap cells included, filler cells not; peak: largest step; laid out: "
+              "the module of a unit and the share of the unit's cells after synthesis"]
+    out = Path(args.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text("\n".join(lines) + "\n")
+    out.with_suffix(".rst").write_text(rst_table(complete))
+    out.with_suffix(".md").write_text(markdown_table(complete))
     return status
 
 

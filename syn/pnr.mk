@@ -8,11 +8,14 @@
 # Runs
 # -----------------------------------------------------------------------------
 # A run named after a unit lays out the whole unit from rtl/<unit>.f with
-# syn/config.mk. A run with a config of its own in syn/pnr/ lays out a unit at
+# syn/config.mk, or with its own config in syn/pnr/ where its floorplan
+# differs. A run with a config of its own in syn/pnr/ lays out a unit at
 # reduced parameters or a kept sub-module, and that config includes
-# syn/config.mk. Runs go one after the other to bound the memory.
+# syn/config.mk and names the unit, its cells and the copies of the module
+# (PNR_UNIT, PNR_UNIT_CELLS, PNR_COPIES). Runs go one after the other to bound
+# the memory.
 PNR_WHOLE    := mk_ingest mk_axis_out mk_calsched mk_ogcorr mk_regs
-PNR_REDUCED  := $(sort $(basename $(notdir $(wildcard syn/pnr/*.mk))))
+PNR_REDUCED  := $(filter-out $(PNR_WHOLE),$(sort $(basename $(notdir $(wildcard syn/pnr/*.mk)))))
 PNR_RUNS     ?= $(PNR_WHOLE) $(PNR_REDUCED)
 PNR_HOME      = $(BUILD)/pnr
 PNR_TABLE     = $(PNR_HOME)/pnr_table.txt
@@ -21,9 +24,12 @@ RUN          ?=
 pnr_config    = $(if $(wildcard syn/pnr/$(1).mk),syn/pnr/$(1).mk,syn/config.mk)
 
 # The memory limit is raised above the cosine table, which the flow counts as
-# a memory although it maps it to gates, as in make synth-unit.
+# a memory although it maps it to gates, as in make synth-unit. NUM_CORES sets
+# the thread count of the flow. Detailed routing needs less memory with fewer
+# threads, so lower it when runs share the machine.
 ORFS_LAYOUT   = $(ORFS) DESIGN_CONFIG=$(abspath $(call pnr_config,$(1))) \
   WORK_HOME=$(abspath $(PNR_HOME)/$(1)) SYNTH_MEMORY_MAX_BITS=40000 \
+  $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES)) \
   $(if $(wildcard syn/pnr/$(1).mk),,DESIGN_NAME=$(1) SYN_FILE_LIST=rtl/$(1).f)
 
 .PHONY: pnr pnr-unit pnr-table
@@ -48,6 +54,7 @@ pnr-unit:
 	  { tail -n 20 $(PNR_HOME)/$(RUN)/corner_slack.log; exit 1; }
 	$(PYTHON) scripts/pnr_table.py --out $(PNR_HOME)/$(RUN)/pnr_row.txt $(RUN)=$(PNR_HOME)/$(RUN)
 
+# The table is also written as $(PNR_HOME)/pnr_table.rst and .md.
 pnr-table:
 	$(PYTHON) scripts/pnr_table.py --out $(PNR_TABLE) \
 	  $(foreach run,$(PNR_RUNS),$(run)=$(PNR_HOME)/$(run))

@@ -5,6 +5,11 @@
 export DESIGN_NAME     = mk_gsi_agsi
 export DESIGN_NICKNAME = mk_gsi_agsi
 
+# Unit share
+PNR_UNIT               = mk_gsi_stage
+PNR_UNIT_CELLS         = 1983885
+PNR_COPIES             = 1
+
 include $(dir $(lastword $(MAKEFILE_LIST)))../stage/config.mk
 
 LPF_TAPS := $(call tap_table,LPF_Q,2472)

@@ -5,6 +5,11 @@
 export DESIGN_NAME     = mk_gsi_pass1
 export DESIGN_NICKNAME = mk_gsi_pass1
 
+# Unit share
+PNR_UNIT               = mk_gsi_stage
+PNR_UNIT_CELLS         = 1983885
+PNR_COPIES             = 3
+
 include $(dir $(lastword $(MAKEFILE_LIST)))../stage/config.mk
 
 # Slot 0 has the widest window (2 * 51 + 16 samples).

@@ -5,6 +5,11 @@
 export DESIGN_NAME     = mk_gsi_pass2
 export DESIGN_NICKNAME = mk_gsi_pass2
 
+# Unit share
+PNR_UNIT               = mk_gsi_stage
+PNR_UNIT_CELLS         = 1983885
+PNR_COPIES             = 16
+
 include $(dir $(lastword $(MAKEFILE_LIST)))../stage/config.mk
 
 TIMING_C1 := $(call tap_table,VDF_T_C1,792)

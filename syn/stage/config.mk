@@ -5,10 +5,11 @@
 # filter lengths and stops at elaboration, so the layout takes the modules that
 # make synth-stage keeps, one per run, with the parameters of stage 1. A run
 # config in syn/pnr/ sets DESIGN_NAME and VERILOG_TOP_PARAMS and includes this
-# file.
+# file. A config of another unit that uses the stage filter sets its own file
+# list first.
 
 STAGE_HOME    := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-SYN_FILE_LIST  = rtl/mk_gsi_stage.f
+SYN_FILE_LIST ?= rtl/mk_gsi_stage.f
 
 # tap_table: one table of rtl/mk_coeffs.vh as a single hex literal
 #   $(1) table name, $(2) width in bits

@@ -1,0 +1,20 @@
+# =============================================================================
+# mk_gsi_pass1_slot2.mk : Pass 1 slot 2 of stage 1 for layout
+# =============================================================================
+
+export DESIGN_NAME     = mk_gsi_pass1
+export DESIGN_NICKNAME = mk_gsi_pass1_slot2
+
+# Unit share
+PNR_UNIT               = mk_gsi_stage
+PNR_UNIT_CELLS         = 1983885
+PNR_COPIES             = 3
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../stage/config.mk
+
+# Slot 2 starts at lane 14 and has the narrowest window (2 * 51 + 2 samples).
+LPF_TAPS := $(call tap_table,LPF_Q,2472)
+$(call check_tables,LPF_TAPS)
+
+export VERILOG_TOP_PARAMS = LANE_COUNT 16 LANE_W 4 LOW_LANE 14 HALF 51 TABLE_HALF 51 \
+  TAP_W 24 SAMPLE_W 18 ROUND_SHIFT 20 SPAN 104 TAPS $(LPF_TAPS)

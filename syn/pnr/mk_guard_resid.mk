@@ -1,0 +1,14 @@
+# =============================================================================
+# mk_guard_resid.mk : residual test of mk_guard for layout
+# =============================================================================
+
+export DESIGN_NAME     = mk_guard_resid
+export DESIGN_NICKNAME = mk_guard_resid
+SYN_FILE_LIST          = rtl/mk_guard.f
+
+# Unit share
+PNR_UNIT               = mk_guard
+PNR_UNIT_CELLS         = 63652
+PNR_COPIES             = 1
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk

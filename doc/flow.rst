@@ -477,16 +477,21 @@ timed only through their Liberty views.
 6.5 Results
 -----------
 
-The figures below come from one ``make synth`` on a fresh clone at commit
-``2906cc5``, on an 8-core machine shared with two CI runs and a layout run.
-It took 1 h 31 min of wall clock with a peak of 6.2 GB in one process. Its
-table step failed on the glue, which has no cells and so no area line in
-the flow's report. ``syn/synth_table.py`` was then corrected, and a second
-``make synth`` in the same folder reused every netlist and report and passed
-in 69 s. The RTL column gives the time (UTC) at which each step took its
-sources, and the flow also writes their digest. Synthesis time and memory
-are those of the flow's synthesis steps, and timing time and memory those
-of every OpenSTA run of the unit.
+The figures below come from one ``make synth`` on a clone at commit
+``aa03c9c``, on an 8-core machine shared with layout runs and top-level
+builds at a load average of 15 to 25. The build folder was seeded with that
+of an earlier full run at commit ``2906cc5`` (1 h 31 min on a fresh clone),
+so the netlists whose sources had not changed since, by digest, were reused,
+and ``mk_nlms``, ``mk_farrow_est``, ``mk_ingest`` and ``mk_axis_out`` were
+synthesized again. Every unit and the stage were timed again at both
+corners, because the timing steps go by file times and the clone's files were
+newer than the reports. The run took 1 h 2 min of wall clock with a peak of
+6.2 GB in one process (the stage timing). The RTL column gives the time
+(UTC) at which each netlist's step took its sources. The reused netlists took
+theirs between 23:34 and 01:04 of the earlier run, from commit ``2906cc5``,
+and the flow also writes the digest of every netlist's sources. Synthesis time and memory are those of the
+flow's synthesis steps, and timing time and memory those of every OpenSTA run
+of the unit.
 
 .. list-table:: Synthesis and timing per unit, clock 1875 ps
    :header-rows: 1
@@ -500,28 +505,28 @@ of every OpenSTA run of the unit.
      - Timing time and peak memory
      - RTL taken (UTC)
    * - ``mk_nlms``
-     - 231,303
-     - 28,674
-     - -229.4 ps (461 failing)
+     - 291,874
+     - 36,282
+     - +155.0 ps
      - +36.7 ps
-     - 66 min 35 s, 0.9 GB
-     - 2 min 14 s, 0.9 GB
-     - 23:34
+     - 59 min 14 s, 1.0 GB
+     - 1 min 26 s, 1.1 GB
+     - 04:24
    * - ``mk_farrow_est``
      - 123,955
      - 14,742
      - +2.5 ps
      - +36.7 ps
-     - 20 min 38 s, 0.6 GB
-     - 0 min 41 s, 0.5 GB
-     - 23:34
+     - 30 min 34 s, 0.6 GB
+     - 1 min 0 s, 0.5 GB
+     - 04:24
    * - ``mk_guard``
      - 63,652
      - 9,005
      - +35.8 ps
      - +36.7 ps
      - 10 min 10 s, 0.5 GB
-     - 0 min 43 s, 0.4 GB
+     - 1 min 53 s, 0.4 GB
      - 23:34
    * - ``mk_regs``
      - 28,042
@@ -529,7 +534,7 @@ of every OpenSTA run of the unit.
      - +126.5 ps
      - +52.8 ps
      - 7 min 6 s, 0.2 GB
-     - 1 min 4 s, 0.2 GB
+     - 3 min 25 s, 0.2 GB
      - 23:45
    * - ``mk_bweq``
      - 178,543
@@ -537,7 +542,7 @@ of every OpenSTA run of the unit.
      - +574.9 ps
      - +36.7 ps
      - 69 min 17 s, 0.9 GB
-     - 0 min 55 s, 0.7 GB
+     - 3 min 51 s, 0.7 GB
      - 23:53
    * - ``mk_pbank``
      - 67,416
@@ -545,7 +550,7 @@ of every OpenSTA run of the unit.
      - +58.5 ps
      - +36.7 ps
      - 13 min 7 s, 0.3 GB
-     - 2 min 13 s, 0.4 GB
+     - 2 min 16 s, 0.4 GB
      - 23:55
    * - ``mk_ogcorr``
      - 29,157
@@ -553,7 +558,7 @@ of every OpenSTA run of the unit.
      - +333.8 ps
      - +48.3 ps
      - 15 min 3 s, 0.2 GB
-     - 1 min 3 s, 0.2 GB
+     - 0 min 50 s, 0.2 GB
      - 00:03
    * - ``mk_calsched``
      - 9,809
@@ -561,31 +566,31 @@ of every OpenSTA run of the unit.
      - +205.0 ps
      - +1.4 ps
      - 6 min 25 s, 0.2 GB
-     - 0 min 31 s, 0.2 GB
+     - 0 min 25 s, 0.2 GB
      - 00:11
    * - ``mk_ingest``
-     - 4,692
-     - 786
+     - 4,673
+     - 785
      - +1162.1 ps
      - +36.7 ps
-     - 0 min 24 s, 0.2 GB
-     - 0 min 39 s, 0.1 GB
-     - 00:19
+     - 0 min 22 s, 0.2 GB
+     - 0 min 23 s, 0.1 GB
+     - 04:31
    * - ``mk_axis_out``
-     - 3,025
-     - 1,637
-     - +366.2 ps
-     - +10.7 ps
-     - 1 min 14 s, 0.2 GB
-     - 0 min 49 s, 0.1 GB
-     - 00:20
+     - 2,949
+     - 1,638
+     - +355.8 ps
+     - +10.9 ps
+     - 0 min 37 s, 0.2 GB
+     - 0 min 24 s, 0.1 GB
+     - 04:31
    * - ``mk_gsi_stage``
      - 1,983,885
      - 212,914
      - +59.4 ps
      - +36.7 ps
      - 29 min 14 s, 2.4 GB
-     - 36 min 0 s, 5.9 GB
+     - 22 min 6 s, 5.9 GB
      - 23:34
    * - glue of ``mk_top``
      - 0
@@ -593,20 +598,17 @@ of every OpenSTA run of the unit.
      - +1253.1 ps
      - +21.7 ps
      - 0 min 8 s, 0.4 GB
-     - 0 min 28 s, 0.4 GB
+     - 0 min 25 s, 0.4 GB
      - 01:04
 
 The notes below go with the table.
 
-* ``mk_nlms`` misses 1875 ps at the slow corner. The worst paths run from
-  ``fe_slot_u`` (a register output, 10 % budget) into the first products of
-  the normalization in ``u_norm`` (listed in ``doc/known_issues.rst``).
-* ``mk_axis_out`` changed after this run (the TUSER field of the output
-  register is now reset). ``make synth-unit UNIT=mk_axis_out`` on the
-  changed RTL gives +355.8 ps of setup slack and +10.9 ps of hold slack.
+* Every unit meets 1875 ps at the slow corner and hold at the fast corner.
+  The worst paths of ``mk_nlms`` end at the clamped additions of the update
+  loop into the parameter registers.
 * ``mk_calsched`` has 1.4 ps of hold slack at the write address of a
   register-file macro, whose Liberty view asks for 50 ps of hold on every
-  input. The layout flow must repair hold at that pin.
+  input. The layout repairs it (section 7.4).
 * The glue of ``mk_top`` holds instances and wires only, so its cells and
   area are zero and its paths run from the boundary flop of one unit to that
   of another.
@@ -651,12 +653,12 @@ their synthesis.
    * - ``mk_ingest``
      - ``mk_ingest``
      - whole unit
-     - 4,692
+     - 4,673
      - 100 %
    * - ``mk_axis_out``
      - ``mk_axis_out``
      - whole unit, register-file macros
-     - 3,025
+     - 2,949
      - 100 %
    * - ``mk_calsched``
      - ``mk_calsched``
@@ -706,13 +708,13 @@ their synthesis.
    * - ``mk_nlms_loop``
      - ``mk_nlms``
      - ``mk_nlms_loop``, update loop of one slot, one of 3
-     - 23,008
-     - 9.9 % each
+     - 23,008 on the estimator RTL before ``aa03c9c``
+     - not measured on the present RTL
    * - ``mk_nlms_norm``
      - ``mk_nlms``
      - ``mk_nlms_norm``, normalization of one slot with its ``mk_recip``, one of 3
-     - 39,367
-     - 17.0 % each
+     - 39,367 on the estimator RTL before ``aa03c9c``
+     - not measured on the present RTL
    * - ``mk_gsi_pass1_slot2``
      - ``mk_gsi_stage``
      - ``mk_gsi_pass1``, Pass 1 slot 2 of stage 1 (``LOW_LANE`` 14, 104-sample window), one of 3
@@ -742,7 +744,7 @@ their synthesis.
 The whole units are counted by ``make synth-unit`` (section 6.5) and the
 modules by the synthesis step of their own run. A unit's share is taken
 against its count in section 6.5 (``mk_gsi_stage`` 1,983,885,
-``mk_nlms`` 231,303, ``mk_bweq`` 178,543, ``mk_farrow_est`` 123,955,
+``mk_nlms`` 291,874, ``mk_bweq`` 178,543, ``mk_farrow_est`` 123,955,
 ``mk_pbank`` 67,416, ``mk_guard`` 63,652). A module synthesized alone keeps
 logic that the unit shares or folds into constants, so the shares of one unit
 need not add up.
@@ -829,12 +831,13 @@ table (``pnr_table.md``) for the README.
 7.4 Results
 -----------
 
-The figures below come from ``make pnr-unit RUN=<run>``, ``mk_ogcorr`` and
-``mk_ingest`` on a copy of the tree at commit ``4942a30`` and the other runs on
+The figures below come from ``make pnr-unit RUN=<run>``, ``mk_ogcorr`` on a
+copy of the tree at commit ``4942a30``, ``mk_ingest`` on a copy at commit
+``5f61dff`` (after its codes were reset with their tag) and the other runs on
 a copy at commit ``157ea5c`` with the configs of this section. The machine has
 8 cores and was shared with other builds at a load average of 11 to 27, and
 up to four runs went side by side with ``NUM_CORES=3`` (``mk_ogcorr`` and
-``mk_ingest`` ran alone with eight threads). Slack is taken after routing,
+the first ``mk_ingest`` ran alone with eight threads). Slack is taken after routing,
 with the parasitics that the flow extracted, setup at the slow corner and hold
 at the fast corner. The time and peak memory are those of the flow steps from
 synthesis to the final report. The table is the reStructuredText output of
@@ -856,12 +859,12 @@ synthesis to the final report. The table is the reStructuredText output of
    * - ``mk_ingest``
      - ``mk_ingest``
      - whole unit
-     - 4,692
-     - 6,660
-     - +1017.8 ps
-     - +31.4 ps
+     - 4,673
+     - 6,688
+     - +958.1 ps
+     - +27.6 ps
      - 0
-     - 46 min, 3.7 GB
+     - 58 min, 3.3 GB
      - met
    * - ``mk_guard_resid``
      - ``mk_guard``
@@ -924,9 +927,9 @@ slow corner of +618.0 ps and +13.0 ps for ``mk_guard_resid``, +1045.4 ps and
 and 0), and five for ``mk_guard_resid`` (1,228, 181, 140, 8 and 0). With
 three threads, detailed routing of about 6,000 to 12,000 cells peaked at 2.6
 to 3.9 GB. The clock tree step repaired hold with 233 buffers at 63 endpoints
-in ``mk_ogcorr`` and with 906 buffers at 354 endpoints in ``mk_ingest``.
+in ``mk_ogcorr`` and with 935 hold buffers in ``mk_ingest``.
 Detailed routing cleared 3,836 violations in ``mk_ogcorr`` after five
-iterations and 1,110 in ``mk_ingest`` after four, and at 29,157 cells it
+iterations and 1,112 in ``mk_ingest`` after six, and at 29,157 cells it
 needed 9.5 GB with eight threads. ``mk_calsched`` ran with four threads
 beside other layouts. Its clock tree step repaired hold with 8 buffers at 20
 register endpoints, its worst hold path at the fast corner ends at the
@@ -1029,7 +1032,7 @@ in the session is not counted as an attempt.
        already. The stage runs under 40,000 cells are Pass 1 slot 2 and aGSI
        at one slot.
    * - ``mk_axis_out``
-     - 3,025
+     - 2,949
      - both attempts stopped in the clock tree step at the hold of the macro
        write-data pins (section 7.4)
    * - glue of ``mk_top``

@@ -8,7 +8,7 @@ SYN_FILE_LIST          = rtl/mk_nlms.f
 
 # Unit share
 PNR_UNIT               = mk_nlms
-PNR_UNIT_CELLS         = 231303
+PNR_UNIT_CELLS         = 291874
 PNR_COPIES             = 3
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk

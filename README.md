@@ -71,9 +71,9 @@ target named beside it. Targets are the customer's requirements.
 | Formal | ordering, ownership, nothing lost, progress | 4 unbounded proofs with their cover runs (FIFO order and stability, reserved spacing, one update in flight with no stale write-back, bank hold-off, commit progress and rollback order) | `make formal` |
 | Mutants | 30 one-line faults and each unit's share, survivors killed, proved equivalent or waived (at most 2) | 33 rows: 32 killed, 1 proved equivalent with eqy, none waived; the three equalizer rows drawn since were run alone and killed | `make mutants` |
 | Subfilter responses | bound of the Estimator specification, section 3.3 | largest error 2.7e-5 at any reference frequency | `make coeffs-check` |
-| Synthesis at 1875 ps, slow corner setup and fast corner hold | no negative slack | every unit met but `mk_nlms` (-229.4 ps at 461 endpoints); full stage +59.4 / +36.7 ps at 1,983,885 cells, `mk_bweq` +574.9 / +36.7 ps at 178,543 cells, 1 h 31 min and 6.2 GB peak for the whole run (table in `doc/flow.rst`, section 6.5) | `make synth` |
-| Layout at 1875 ps | every net routed, no router DRC violation, no negative setup (slow corner) or hold (fast corner) slack | `mk_ogcorr` +174.6 / +39.2 ps, `mk_ingest` +1017.8 / +31.4 ps, 0 DRC each; `mk_axis_out` failed hold repair at its macro pins; other units not laid out | `make pnr-unit RUN=<unit>` |
-| Gate level | one top-level test beat for beat with the model, control outputs known after reset from X | `top.smoke` and `top.mode_change` exact with the `mk_ingest`, `mk_calsched`, `mk_axis_out`, `mk_ogcorr` and `mk_regs` netlists; X-start check passed on the `mk_ingest`, `mk_calsched`, `mk_axis_out`, `mk_ogcorr`, `mk_regs`, `mk_pbank`, `mk_guard` and `mk_farrow_est` netlists; `mk_nlms` only on an earlier netlist, `mk_bweq`, the stage and the glue not run | `make gate`, `make gate-reset` |
+| Synthesis at 1875 ps, slow corner setup and fast corner hold | no negative slack | every unit met; least setup slack `mk_farrow_est` +2.5 ps, least hold slack `mk_calsched` +1.4 ps (repaired in layout); `mk_nlms` +155.0 / +36.7 ps at 291,874 cells, full stage +59.4 / +36.7 ps at 1,983,885 cells, `mk_bweq` +574.9 / +36.7 ps at 178,543 cells; 1 h 2 min and 6.2 GB peak for a run that reused the unchanged netlists of an earlier full run (table in `doc/flow.rst`, section 6.5) | `make synth` |
+| Layout at 1875 ps | every net routed, no router DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by `mk_ingest` +958.1 / +27.6 ps, `mk_ogcorr` +174.6 / +39.2 ps and `mk_calsched` +163.7 / +2.2 ps whole, and by `mk_guard_resid` (8.9 % of `mk_guard`) +72.2 / +45.4 ps, `mk_pbank_div` (9.0 % of `mk_pbank`) +688.0 / +28.5 ps and `mk_gsi_agsi` at one slot +158.0 / +32.0 ps, 0 DRC each; `mk_axis_out` misses hold at its macro write-data pins after two attempts (-20.9 ps at the repair's buffer limit); `mk_regs` and `mk_guard_wdog` unfinished, other runs not made (`doc/flow.rst`, sections 7.4 and 7.5) | `make pnr-unit RUN=<run>` |
+| Gate level | one top-level test beat for beat with the model, control outputs known after reset from X | `top.smoke` and `top.mode_change` exact with the `mk_ingest`, `mk_calsched`, `mk_ogcorr`, `mk_regs`, `mk_pbank` and `mk_guard` netlists, the stage's own module and its Pass 1 slot 2 and Pass 2 lane modules, each in an otherwise RTL design, and `top.smoke` with the `mk_axis_out` netlist; the glue netlist differs in `top.mode_change` because it drops the `STAGE` parameter; `mk_farrow_est`, `mk_nlms`, `mk_bweq`, the aGSI module and Pass 1 slots 0 and 1 not run; X-start check passed on every unit netlist, the stage's own module and the glue wiring (`doc/flow.rst`, section 11.4) | `make gate`, `make gate-reset` |
 | Bandwidth model | (no target) | 58.29 dB in auto mode, 59.85 dB with the plant's parameters against 59.8 dB for the double-precision model; 60.5 dB in the study with the committed tables | `make test T=top.bandwidth`, `make study` |
 
 Thirteen estimator runs at Msigma 63 or with the bandwidth model, and LMS at
@@ -106,14 +106,26 @@ The steps run side by side under a memory bound, and the table of
 `doc/flow.rst`, section 6.5, comes from one run.
 
 `make pnr` lays out each unit of up to 40,000 cells whole from the same
-config and SDC, and the stage as the three modules its synthesis keeps
-(Pass 1 slot 0, 59,867 cells; one Pass 2 lane, 56,153; aGSI, 96,707),
-because a stage with fewer lanes does not fit its latency at full filter
-length. Only `mk_ogcorr` and `mk_ingest` have been laid out so far (section 7
-of `doc/flow.rst`). `make gate` runs unit netlists in the top-level testbench
-against the bit-accurate model, and `make gate-reset` starts each unit
-netlist from X in Icarus (section 11). Both run outside CI and cover part of
-the design, as `doc/known_issues.rst` lists.
+config and SDC (`mk_regs` with a floorplan of its own for its 9,208 ports).
+The larger units have no parameter for fewer lanes or slots and go as the
+modules they contain, each with a config naming its unit and its share:
+`mk_pbank_div` 6,047 cells, `mk_cos_lookup` 8,162, `mk_guard_resid` 5,650,
+`mk_guard_wdog` 13,574, `mk_guard_oob` 45,109, `mk_nlms_loop` 23,008 and
+`mk_nlms_norm` 39,367 (one of three each), and one `mk_bweq` lane filter
+12,372. A stage with fewer lanes does not fit its latency at full filter
+length, so the stage goes as the modules its synthesis keeps: Pass 1 slot 0
+59,867 and slot 2 39,483, one Pass 2 lane 56,153, and aGSI 96,707 (11,549 at
+one slot). Runs above 40,000 cells are not laid out, and the logic of a unit
+outside its modules has no layout (section 7 of `doc/flow.rst`).
+
+`make gate` runs the top-level tests with the netlists of one or a few units
+at a time in an otherwise RTL design, and with one kept module of the stage
+netlist (or the stage's own module) at a time in stage 1, because the whole
+netlist does not fit a 24 GB machine under Verilator. `make gate-reset`
+starts every unit netlist alone from X in Icarus, the stage as its own module
+with the kept modules as X sources, and checks the wiring of the glue
+(section 11 of `doc/flow.rst`). Both run outside CI and do not yet cover
+every netlist, as `doc/known_issues.rst` lists.
 
 The specification is `doc/interface.rst` (ports, registers and behaviour)
 with `doc/datapath.rst`, `doc/estimator.rst` and `doc/bank.rst`.

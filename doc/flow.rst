@@ -1231,6 +1231,13 @@ run one after the other.
        mutants (33 rows, 32 killed, 1 equivalent) and coverage passed. Lint
        failed on a width warning of ``mk_gsi_tap_sum.v`` that was fixed in the
        next commit
+   * - 8
+     - ``01dad1b``
+     - 24 min (1,460 s)
+     - fresh clone, empty ``HOME``. For its first 20 minutes the machine also
+       ran ``make synth`` and layout runs, and then nothing else. Lint,
+       test (79 runs, 13 known failures), elab, formal (8 runs), mutants
+       (33 killed) and coverage passed
    * - 6
      - ``6582829``
      - not finished

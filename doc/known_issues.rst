@@ -201,13 +201,11 @@ are reported without failing it. The open items are listed in the table.
      - ``top.msigma_sweep`` runs 9 to 7 and 63 to 7 at every residue, and 7
        to 9 and 7 to 7 at a few. All four pairs at every residue are run
        only by the ``mk_calsched`` unit test and the model test.
-   * - CI time is close to its limit on two cores and not measured alone on
-       eight
+   * - CI time on two cores is not measured on the present design
      - ``.ci/run`` took 109 minutes on two cores on a commit before the last
-       top-level tests were added, and a run on six cores beside ``make
-       synth`` did not finish within the build limit of that time
-       (Merak-TIADC Build and Check Flow, section 10.3). The design has no
-       figure from a machine of its own with eight cores.
+       top-level tests were added, and 24 minutes on eight cores at commit
+       ``01dad1b`` (Merak-TIADC Build and Check Flow, section 10.3). The
+       present design, with two soak runs more, was not run on two cores.
    * - The ``irq`` port is not compared with the model
      - ``dv/tb/check.py`` compares beats, strobes, DAC words and APB
        responses, but not ``irq`` cycle by cycle. The port is checked by the

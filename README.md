@@ -67,9 +67,9 @@ target named beside it. Targets are the customer's requirements.
 | Target 4, latency | fixed, at most 120 cycles with six iterations | 107 cycles in all 112 mode settings tried | `make test T=top.target4_latency` |
 | Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response of every top-level test | `make test` |
 | Block-parallel form | within 1 dB of the sequential aGSI | 60.9 dB against 61.1 dB in the target 1 case, worst shortfall 0.4 dB over Msigma 7, 9, 11, 63 | `make study` |
-| Code coverage | 90% of RTL lines and branches | 100.0% of line points, 99.6% of branch points, every test plan cover point hit, in the 2-core CI run before the directed saturation tests were added | `make coverage` |
+| Code coverage | 90% of RTL lines and branches | 100.0% of line points (395), 100.0% of branch points (449), all 30 test plan cover points hit, in the CI run at commit `01dad1b` | `make coverage` |
 | Formal | ordering, ownership, nothing lost, progress | 4 unbounded proofs with their cover runs (FIFO order and stability, reserved spacing, one update in flight with no stale write-back, bank hold-off, commit progress and rollback order) | `make formal` |
-| Mutants | 30 one-line faults and each unit's share, survivors killed, proved equivalent or waived (at most 2) | 33 rows: 32 killed, 1 proved equivalent with eqy, none waived; the three equalizer rows drawn since were run alone and killed | `make mutants` |
+| Mutants | 30 one-line faults and each unit's share, survivors killed, proved equivalent or waived (at most 2) | 33 rows, all 33 killed, none proved equivalent or waived, in the CI run at commit `01dad1b` | `make mutants` |
 | Subfilter responses | bound of the Estimator specification, section 3.3 | largest error 2.7e-5 at any reference frequency | `make coeffs-check` |
 | Synthesis at 1875 ps, slow corner setup and fast corner hold | no negative slack | every unit met; least setup slack `mk_farrow_est` +2.5 ps, least hold slack `mk_calsched` +1.4 ps (repaired in layout); `mk_nlms` +155.0 / +36.7 ps at 291,874 cells, full stage +59.4 / +36.7 ps at 1,983,885 cells, `mk_bweq` +574.9 / +36.7 ps at 178,543 cells; 1 h 2 min and 6.2 GB peak for a run that reused the unchanged netlists of an earlier full run (table in `doc/flow.rst`, section 6.5) | `make synth` |
 | Layout at 1875 ps | every net routed, no router DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by `mk_ingest` +958.1 / +27.6 ps, `mk_ogcorr` +174.6 / +39.2 ps and `mk_calsched` +163.7 / +2.2 ps whole, and by `mk_guard_resid` (8.9 % of `mk_guard`) +72.2 / +45.4 ps, `mk_pbank_div` (9.0 % of `mk_pbank`) +688.0 / +28.5 ps and `mk_gsi_agsi` at one slot +158.0 / +32.0 ps, 0 DRC each; `mk_axis_out` misses hold at its macro write-data pins after two attempts (-20.9 ps at the repair's buffer limit); `mk_regs` and `mk_guard_wdog` unfinished, other runs not made (`doc/flow.rst`, sections 7.4 and 7.5) | `make pnr-unit RUN=<run>` |

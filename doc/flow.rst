@@ -1150,7 +1150,7 @@ kept as the reference for section 10.2.
 -----------------
 
 The parts below were measured one at a time on the same 8-core machine while
-other engineers built and synthesized on it, with a load average of 15 to
+other builds and synthesis runs shared it, with a load average of 15 to
 33, so the wall-clock times are far above those of a machine of its own. The
 processor time (user and system, children included, from ``/usr/bin/time``)
 depends much less on the load and is the figure to add up for a machine with
@@ -1170,7 +1170,7 @@ fewer cores.
    * - Verilator on the whole ``mk_top`` (the earlier form)
      - not finished
      - more than 4 min 45 s
-     - stopped at 2.2 GB to free memory for the other engineers
+     - stopped at 2.2 GB to free memory for other builds
    * - ``make lint-verilator-stage``
      - 35 s
      - 29 s

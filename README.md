@@ -50,7 +50,8 @@ and the flow targets ASAP7 with the OpenROAD flow scripts.
   FIFO on register-file macros whose overflow discards the backlog, is
   counted and is flagged at resumption.
 - APB4 register file with counters and a level interrupt, and a C register
-  header in `include/mk_tiadc_regs.h`.
+  header in `include/mk_tiadc_regs.h`, checked against the register map of
+  the model by `dv/model/tests/test_regs_header.py`.
 
 Every open item is listed in `doc/known_issues.rst`.
 

@@ -338,6 +338,23 @@ reads as zero without an error, and the word at offset +C of ``STAGE`` and
 ``LIVE`` is unmapped. A written value holds from the cycle after the access
 phase, and a ``CMD`` bit acts as a one-cycle pulse in that cycle.
 
+Read data is selected in the setup phase (``s_apb_psel`` high,
+``s_apb_penable`` low) into a register, which drives ``s_apb_prdata`` in the
+access phase. Every readback value is the value it held in the setup-phase
+cycle. This applies to the stored registers, the counters, ``STATUS``,
+``IRQ_STATUS``, ``FIFO_LEVEL``, ``OVR_STATUS``, the guard levels, the live
+state, both banks and the derived terms alike. An event in the setup-phase
+cycle changes its register from the next cycle, so that read does not see it,
+and neither does it see an event in the access-phase cycle. A read whose setup
+phase is in the cycle after the access phase of a write returns the written
+value.
+
+A transfer that is held in reset completes in the first cycle after reset
+(section 7), and its read data is the value held in the last reset cycle.
+After a reset of two or more cycles these are the reset values. After a reset
+of one cycle they are the values from before the reset, because the reset
+reaches the registers only at the end of its cycle.
+
 6.2 Register map
 ----------------
 
@@ -424,7 +441,8 @@ values in hexadecimal.
      - 00000008
      - 0 active bank, 1 commit pending, 2 estimator busy, 3 acquisition,
        4 lead draining, 5 model of the active bank, 6 last good copy valid,
-       9:7 step backoff, 10 out of band
+       9:7 step backoff, 10 out of band, 11 reference configuration error
+       (REF_ERROR)
    * - 0x038
      - ``FIFO_LEVEL``
      - RO
@@ -440,7 +458,7 @@ values in hexadecimal.
      - W1C
      - 00000000
      - 0 overflow, 1 reject, 2 clamp, 3 commit done, 4 out of band,
-       5 rollback, 6 busy skip, 7 acquisition
+       5 rollback, 6 busy skip, 7 acquisition, 8 reference error
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
@@ -607,7 +625,18 @@ outcome is fixed as follows.
    * - Case
      - Outcome
    * - counter read while it increments
-     - the read returns the value before the increment
+     - the read returns the value of the setup-phase cycle, so an increment
+       in the setup-phase or access-phase cycle is not seen, and a read whose
+       setup phase is in the next cycle sees it
+   * - ``STATUS``, ``FIFO_LEVEL``, ``OVR_STATUS``, a guard level, the live
+       state, a bank or a derived term read while it changes
+     - the read returns the value of the setup-phase cycle
+   * - ``IRQ_STATUS`` read while a bit sets
+     - a bit set by an event in the setup-phase or access-phase cycle is not
+       seen by that read
+   * - read right after a write to the same register
+     - a read whose setup phase is in the cycle after the access phase of the
+       write returns the written value
    * - counter cleared while it increments
      - the counter holds that cycle's increment, so no event is lost
    * - counter at its maximum
@@ -637,7 +666,8 @@ outcome is fixed as follows.
    * - ``MSIGMA`` or ``LEAD`` written twice before the block boundary
      - the last value written applies
    * - APB access in the first cycle after reset
-     - completes normally with reset values
+     - completes normally, and a read returns the values of the last reset
+       cycle, which are the reset values after a reset of two or more cycles
 
 7. Reset
 ========
@@ -663,3 +693,8 @@ rejection, including reserved samples of invalid blocks and outliers. The out
 of band bit sets when the out-of-band flag rises, the rollback bit on every
 divergence, and the acquisition bit on every entry into acquisition other
 than reset.
+
+The reference error bit sets when ``STATUS.REF_ERROR`` rises. It is set from
+cycle ``c + 1`` when ``STATUS.REF_ERROR`` is 1 in cycle ``c`` and was 0 in
+cycle ``c - 1``, or when ``c`` is the first cycle after reset. An error that
+stays present does not set the bit again after it has been cleared.

@@ -197,5 +197,6 @@ localparam integer IRQ_OOB        = 4;
 localparam integer IRQ_ROLLBACK   = 5;
 localparam integer IRQ_BUSY_SKIP  = 6;
 localparam integer IRQ_ACQUIRE    = 7;
-localparam integer IRQ_W          = 8;
+localparam integer IRQ_REF_ERROR  = 8;
+localparam integer IRQ_W          = 9;
 // verilator lint_on UNUSEDPARAM

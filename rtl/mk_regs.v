@@ -61,6 +61,7 @@ module mk_regs (
     lead_draining,
     fifo_level,
     ovr_sticky,
+    ref_error,
     inc_rej_ovr,
     inc_rej_invalid,
     inc_rej_outlier,
@@ -115,7 +116,7 @@ module mk_regs (
   localparam integer CNT_W = 32;
   localparam integer CNT_NUM = 10;
   localparam integer INC_W = FIFO_LEVEL_W;
-  localparam integer STATUS_W = 11;
+  localparam integer STATUS_W = 12;
   localparam integer SHIFT_W = 3;
   localparam integer LEVEL_W = 24;
 
@@ -215,6 +216,7 @@ module mk_regs (
   input wire lead_draining;
   input wire [FIFO_LEVEL_W-1:0] fifo_level;
   input wire [LANES-1:0] ovr_sticky;
+  input wire ref_error;
 
   input wire [1:0] inc_rej_ovr;
   input wire [1:0] inc_rej_invalid;
@@ -251,27 +253,11 @@ module mk_regs (
   input wire [LANES*HP3_W-1:0] bank_b_hp3;
 
   // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-  function [DATA_W-1:0] merge_bytes;
-    input [DATA_W-1:0] current;
-    input [DATA_W-1:0] data;
-    input [3:0] strobe;
-    integer byte_index;
-    begin
-      merge_bytes = current;
-      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
-        merge_bytes[byte_index*8+:8] = strobe[byte_index] ? data[byte_index*8+:8]
-                                                         : current[byte_index*8+:8];
-      end
-    end
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Access decode
   // ---------------------------------------------------------------------------
   wire              access;
   wire              write_access;
+  wire              read_pending;
   wire [WORD_W-1:0] word;
   wire [       3:0] region;
   wire [       3:0] lane;
@@ -279,6 +265,7 @@ module mk_regs (
 
   assign access       = s_apb_psel && s_apb_penable;
   assign write_access = access && s_apb_pwrite;
+  assign read_pending = s_apb_psel && !s_apb_pwrite && !(s_apb_penable && rst_n);
   assign word         = s_apb_paddr[ADDR_W-1:2];
   assign region       = s_apb_paddr[ADDR_W-1:8];
   assign lane         = s_apb_paddr[7:4];
@@ -382,42 +369,56 @@ module mk_regs (
   assign bank_b_g_lane = {{(DATA_W - G_W) {bank_b_g[lane*G_W+G_W-1]}}, bank_b_g[lane*G_W+:G_W]};
 
   // ---------------------------------------------------------------------------
-  // Derived terms of the active bank
+  // Derived terms
   // ---------------------------------------------------------------------------
-  reg [DATA_W-1:0] derived_word;
-  wire [O_W-1:0] derived_o;
-  wire [HINV_W-1:0] derived_hinv;
-  wire [HP1_W-1:0] derived_hp1;
-  wire [HP2_W-1:0] derived_hp2;
-  wire [HP3_W-1:0] derived_hp3;
+  function [DATA_W-1:0] derived_word;
+    input [1:0] select;
+    input [O_W-1:0] o;
+    input [HINV_W-1:0] hinv;
+    input [HP1_W-1:0] hp1;
+    input [HP2_W-1:0] hp2;
+    input [HP3_W-1:0] hp3;
+    begin
+      case (select)
+        2'd0:    derived_word = {{(DATA_W - O_W) {o[O_W-1]}}, o};
+        2'd1:    derived_word = {{(DATA_W - HINV_W) {hinv[HINV_W-1]}}, hinv};
+        2'd2:    derived_word = {{(DATA_W - HP1_W) {hp1[HP1_W-1]}}, hp1};
+        default: derived_word = {hp3[HP3_W-1], hp3, hp2};
+      endcase
+    end
+  endfunction
 
-  assign derived_o = bank_active ? bank_b_o[lane*O_W+:O_W] : bank_a_o[lane*O_W+:O_W];
-  assign derived_hinv = bank_active ? bank_b_hinv[lane*HINV_W+:HINV_W]
-                                    : bank_a_hinv[lane*HINV_W+:HINV_W];
-  assign derived_hp1 = bank_active ? bank_b_hp1[lane*HP1_W+:HP1_W] : bank_a_hp1[lane*HP1_W+:HP1_W];
-  assign derived_hp2 = bank_active ? bank_b_hp2[lane*HP2_W+:HP2_W] : bank_a_hp2[lane*HP2_W+:HP2_W];
-  assign derived_hp3 = bank_active ? bank_b_hp3[lane*HP3_W+:HP3_W] : bank_a_hp3[lane*HP3_W+:HP3_W];
+  wire [DATA_W-1:0] derived_a_word;
+  wire [DATA_W-1:0] derived_b_word;
 
-  always @(*) begin
-    case (field)
-      2'd0:    derived_word = {{(DATA_W - O_W) {derived_o[O_W-1]}}, derived_o};
-      2'd1:    derived_word = {{(DATA_W - HINV_W) {derived_hinv[HINV_W-1]}}, derived_hinv};
-      2'd2:    derived_word = {{(DATA_W - HP1_W) {derived_hp1[HP1_W-1]}}, derived_hp1};
-      default: derived_word = {derived_hp3[HP3_W-1], derived_hp3, derived_hp2};
-    endcase
-  end
+  assign derived_a_word = derived_word(
+      field,
+      bank_a_o[lane*O_W+:O_W],
+      bank_a_hinv[lane*HINV_W+:HINV_W],
+      bank_a_hp1[lane*HP1_W+:HP1_W],
+      bank_a_hp2[lane*HP2_W+:HP2_W],
+      bank_a_hp3[lane*HP3_W+:HP3_W]
+  );
+  assign derived_b_word = derived_word(
+      field,
+      bank_b_o[lane*O_W+:O_W],
+      bank_b_hinv[lane*HINV_W+:HINV_W],
+      bank_b_hp1[lane*HP1_W+:HP1_W],
+      bank_b_hp2[lane*HP2_W+:HP2_W],
+      bank_b_hp3[lane*HP3_W+:HP3_W]
+  );
 
   // ---------------------------------------------------------------------------
-  // Read mux and error decode
+  // Region 0 registers
   // ---------------------------------------------------------------------------
-  reg  [  DATA_W-1:0] read_data;
-  reg                 mapped;
-  reg                 read_only;
+  reg  [  DATA_W-1:0] register_word;
+  reg                 register_hit;
+  reg                 register_read_only;
 
   wire [STATUS_W-1:0] status_bits;
-  wire [         3:0] count_index;
 
   assign status_bits = {
+    ref_error,
     guard_oob,
     guard_mu_shift,
     guard_last_good,
@@ -428,145 +429,174 @@ module mk_regs (
     commit_pending,
     bank_active
   };
-  assign count_index = word[3:0] - WORD_CNT_BASE[3:0];
 
   always @(*) begin
-    read_data = {DATA_W{1'b0}};
-    mapped    = 1'b1;
-    read_only = 1'b0;
+    register_word      = {DATA_W{1'b0}};
+    register_hit       = 1'b1;
+    register_read_only = 1'b0;
 
-    case (s_apb_paddr[ADDR_W-1:2])
+    case (word)
       REG_ID[ADDR_W-1:2]: begin
-        read_data = ID_VALUE;
-        read_only = 1'b1;
+        register_word      = ID_VALUE;
+        register_read_only = 1'b1;
       end
-      REG_CTRL[ADDR_W-1:2]:            read_data[CTRL_W-1:0] = ctrl_reg;
-      REG_MSIGMA[ADDR_W-1:2]:          read_data[FIELD6_W-1:0] = msigma_reg;
-      REG_LEAD[ADDR_W-1:2]:            read_data[FIELD6_W-1:0] = lead_reg;
-      REG_LANE_DELAY[ADDR_W-1:2]:      read_data = lane_delay_reg;
-      REG_MU[ADDR_W-1:2]:              read_data[MU_W-1:0] = mu_reg;
-      REG_ZETA[ADDR_W-1:2]:            read_data[ZETA_W-1:0] = zeta_reg;
-      REG_REF_FREQ[ADDR_W-1:2]:        read_data = ref_freq_reg;
-      REG_REF_AMP[ADDR_W-1:2]:         read_data[AMP_W-1:0] = ref_amp_reg;
-      REG_TRIM_PHASE[ADDR_W-1:2]:      read_data = trim_phase_reg;
-      REG_TRIM_AMP[ADDR_W-1:2]:        read_data[TRIM_AMP_W-1:0] = trim_amp_reg;
-      REG_COMMIT_INTERVAL[ADDR_W-1:2]: read_data[INTERVAL_W-1:0] = interval_reg;
-      REG_CMD[ADDR_W-1:2]:             read_data = {DATA_W{1'b0}};
+      REG_CTRL[ADDR_W-1:2]:            register_word[CTRL_W-1:0] = ctrl_reg;
+      REG_MSIGMA[ADDR_W-1:2]:          register_word[FIELD6_W-1:0] = msigma_reg;
+      REG_LEAD[ADDR_W-1:2]:            register_word[FIELD6_W-1:0] = lead_reg;
+      REG_LANE_DELAY[ADDR_W-1:2]:      register_word = lane_delay_reg;
+      REG_MU[ADDR_W-1:2]:              register_word[MU_W-1:0] = mu_reg;
+      REG_ZETA[ADDR_W-1:2]:            register_word[ZETA_W-1:0] = zeta_reg;
+      REG_REF_FREQ[ADDR_W-1:2]:        register_word = ref_freq_reg;
+      REG_REF_AMP[ADDR_W-1:2]:         register_word[AMP_W-1:0] = ref_amp_reg;
+      REG_TRIM_PHASE[ADDR_W-1:2]:      register_word = trim_phase_reg;
+      REG_TRIM_AMP[ADDR_W-1:2]:        register_word[TRIM_AMP_W-1:0] = trim_amp_reg;
+      REG_COMMIT_INTERVAL[ADDR_W-1:2]: register_word[INTERVAL_W-1:0] = interval_reg;
+      REG_CMD[ADDR_W-1:2]:             register_word = {DATA_W{1'b0}};
       REG_STATUS[ADDR_W-1:2]: begin
-        read_data[STATUS_W-1:0] = status_bits;
-        read_only = 1'b1;
+        register_word[STATUS_W-1:0] = status_bits;
+        register_read_only          = 1'b1;
       end
       REG_FIFO_LEVEL[ADDR_W-1:2]: begin
-        read_data[FIFO_LEVEL_W-1:0] = fifo_level;
-        read_only = 1'b1;
+        register_word[FIFO_LEVEL_W-1:0] = fifo_level;
+        register_read_only              = 1'b1;
       end
       REG_LATENCY[ADDR_W-1:2]: begin
-        read_data = LATENCY_VALUE;
-        read_only = 1'b1;
+        register_word      = LATENCY_VALUE;
+        register_read_only = 1'b1;
       end
-      REG_IRQ_STATUS[ADDR_W-1:2]:      read_data[IRQ_W-1:0] = irq_status_reg;
-      REG_IRQ_ENABLE[ADDR_W-1:2]:      read_data[IRQ_W-1:0] = irq_enable_reg;
+      REG_IRQ_STATUS[ADDR_W-1:2]:      register_word[IRQ_W-1:0] = irq_status_reg;
+      REG_IRQ_ENABLE[ADDR_W-1:2]:      register_word[IRQ_W-1:0] = irq_enable_reg;
       REG_OVR_STATUS[ADDR_W-1:2]: begin
-        read_data[LANES-1:0] = ovr_sticky;
-        read_only = 1'b1;
+        register_word[LANES-1:0] = ovr_sticky;
+        register_read_only       = 1'b1;
       end
-      REG_GUARD_CTRL[ADDR_W-1:2]:      read_data[GUARD_CTRL_W-1:0] = guard_ctrl_reg;
-      REG_OUTLIER_MULT[ADDR_W-1:2]:    read_data = outlier_mult_reg;
-      REG_OUTLIER_FLOOR[ADDR_W-1:2]:   read_data = outlier_floor_reg;
-      REG_OUTLIER_CEIL[ADDR_W-1:2]:    read_data = outlier_ceil_reg;
-      REG_ACQ_EXIT[ADDR_W-1:2]:        read_data = acq_exit_reg;
-      REG_OOB_THRESH[ADDR_W-1:2]:      read_data = oob_thresh_reg;
-      REG_WDOG_MULT[ADDR_W-1:2]:       read_data = wdog_mult_reg;
-      REG_WDOG_WINDOW[ADDR_W-1:2]:     read_data = wdog_window_reg;
-      REG_REJECT_RESTART[ADDR_W-1:2]:  read_data = reject_restart_reg;
+      REG_GUARD_CTRL[ADDR_W-1:2]:      register_word[GUARD_CTRL_W-1:0] = guard_ctrl_reg;
+      REG_OUTLIER_MULT[ADDR_W-1:2]:    register_word = outlier_mult_reg;
+      REG_OUTLIER_FLOOR[ADDR_W-1:2]:   register_word = outlier_floor_reg;
+      REG_OUTLIER_CEIL[ADDR_W-1:2]:    register_word = outlier_ceil_reg;
+      REG_ACQ_EXIT[ADDR_W-1:2]:        register_word = acq_exit_reg;
+      REG_OOB_THRESH[ADDR_W-1:2]:      register_word = oob_thresh_reg;
+      REG_WDOG_MULT[ADDR_W-1:2]:       register_word = wdog_mult_reg;
+      REG_WDOG_WINDOW[ADDR_W-1:2]:     register_word = wdog_window_reg;
+      REG_REJECT_RESTART[ADDR_W-1:2]:  register_word = reject_restart_reg;
       REG_RESIDUAL[ADDR_W-1:2]: begin
-        read_data[LEVEL_W-1:0] = guard_residual;
-        read_only = 1'b1;
+        register_word[LEVEL_W-1:0] = guard_residual;
+        register_read_only         = 1'b1;
       end
       REG_RESIDUAL_FLOOR[ADDR_W-1:2]: begin
-        read_data[LEVEL_W-1:0] = guard_floor;
-        read_only = 1'b1;
+        register_word[LEVEL_W-1:0] = guard_floor;
+        register_read_only         = 1'b1;
       end
       REG_OOB_POWER[ADDR_W-1:2]: begin
-        read_data = guard_oob_power;
-        read_only = 1'b1;
+        register_word      = guard_oob_power;
+        register_read_only = 1'b1;
       end
       default: begin
-        mapped = 1'b0;
+        register_hit = 1'b0;
       end
     endcase
-
-    // Counters
-    if (word >= WORD_CNT_BASE && word <= WORD_CNT_LAST) begin
-      mapped    = 1'b1;
-      read_only = 1'b1;
-      read_data = count_reg[count_index];
-    end
-
-    // Per sub-ADC regions
-    case (region)
-      REGION_STAGE: begin
-        mapped = (field != FIELD_LAST);
-        case (field)
-          FIELD_ALPHA: read_data = stage_alpha_lane;
-          FIELD_BETA:  read_data = stage_beta_lane;
-          FIELD_PHI:   read_data = stage_phi_lane;
-          default:     read_data = {DATA_W{1'b0}};
-        endcase
-      end
-      REGION_LIVE: begin
-        mapped    = (field != FIELD_LAST);
-        read_only = 1'b1;
-        case (field)
-          FIELD_ALPHA: read_data = live_alpha_lane;
-          FIELD_BETA:  read_data = live_beta_lane;
-          FIELD_PHI:   read_data = live_phi_lane;
-          default:     read_data = {DATA_W{1'b0}};
-        endcase
-      end
-      REGION_BANK_A: begin
-        mapped    = 1'b1;
-        read_only = 1'b1;
-        case (field)
-          FIELD_ALPHA: read_data = bank_a_alpha_lane;
-          FIELD_BETA:  read_data = bank_a_beta_lane;
-          FIELD_PHI:   read_data = bank_a_phi_lane;
-          default:     read_data = bank_a_g_lane;
-        endcase
-      end
-      REGION_BANK_B: begin
-        mapped    = 1'b1;
-        read_only = 1'b1;
-        case (field)
-          FIELD_ALPHA: read_data = bank_b_alpha_lane;
-          FIELD_BETA:  read_data = bank_b_beta_lane;
-          FIELD_PHI:   read_data = bank_b_phi_lane;
-          default:     read_data = bank_b_g_lane;
-        endcase
-      end
-      REGION_DERIVED: begin
-        mapped    = 1'b1;
-        read_only = 1'b1;
-        read_data = derived_word;
-      end
-      default: begin
-      end
-    endcase
-
-    if (!mapped) begin
-      read_data = {DATA_W{1'b0}};
-    end
   end
 
-  // Write data: stored bytes for RW registers, zero bytes for W1C and CMD
-  wire [DATA_W-1:0] written;
-  wire [ IRQ_W-1:0] written_ones;
+  // Counters
+  wire              counter_hit;
+  wire [       3:0] count_index;
+  wire [DATA_W-1:0] counter_word;
+
+  assign counter_hit  = (word >= WORD_CNT_BASE) && (word <= WORD_CNT_LAST);
+  assign count_index  = word[3:0] - WORD_CNT_BASE[3:0];
+  assign counter_word = count_reg[count_index];
+
+  // ---------------------------------------------------------------------------
+  // Per sub-ADC regions
+  // ---------------------------------------------------------------------------
+  reg [DATA_W-1:0] stage_word;
+  reg [DATA_W-1:0] live_word;
+  reg [DATA_W-1:0] bank_a_word;
+  reg [DATA_W-1:0] bank_b_word;
+
+  always @(*) begin
+    case (field)
+      FIELD_ALPHA: begin
+        stage_word  = stage_alpha_lane;
+        live_word   = live_alpha_lane;
+        bank_a_word = bank_a_alpha_lane;
+        bank_b_word = bank_b_alpha_lane;
+      end
+      FIELD_BETA: begin
+        stage_word  = stage_beta_lane;
+        live_word   = live_beta_lane;
+        bank_a_word = bank_a_beta_lane;
+        bank_b_word = bank_b_beta_lane;
+      end
+      FIELD_PHI: begin
+        stage_word  = stage_phi_lane;
+        live_word   = live_phi_lane;
+        bank_a_word = bank_a_phi_lane;
+        bank_b_word = bank_b_phi_lane;
+      end
+      default: begin
+        stage_word  = {DATA_W{1'b0}};
+        live_word   = {DATA_W{1'b0}};
+        bank_a_word = bank_a_g_lane;
+        bank_b_word = bank_b_g_lane;
+      end
+    endcase
+  end
+
+  wire stage_hit;
+  wire live_hit;
+  wire bank_a_hit;
+  wire bank_b_hit;
+  wire derived_hit;
+  wire derived_a_hit;
+  wire derived_b_hit;
+
+  assign stage_hit     = (region == REGION_STAGE) && (field != FIELD_LAST);
+  assign live_hit      = (region == REGION_LIVE) && (field != FIELD_LAST);
+  assign bank_a_hit    = (region == REGION_BANK_A);
+  assign bank_b_hit    = (region == REGION_BANK_B);
+  assign derived_hit   = (region == REGION_DERIVED);
+  assign derived_a_hit = derived_hit && !bank_active;
+  assign derived_b_hit = derived_hit && bank_active;
+
+  // ---------------------------------------------------------------------------
+  // Read select and error decode
+  // ---------------------------------------------------------------------------
+  // The address ranges are disjoint, so the words merge in one AND-OR level
+  // rather than a chain of overrides.
+  wire [DATA_W-1:0] read_data;
+  wire              mapped;
+  wire              read_only;
+
+  assign read_data = ({DATA_W{register_hit}} & register_word) |
+                     ({DATA_W{counter_hit}} & counter_word) |
+                     ({DATA_W{stage_hit}} & stage_word) |
+                     ({DATA_W{live_hit}} & live_word) |
+                     ({DATA_W{bank_a_hit}} & bank_a_word) |
+                     ({DATA_W{bank_b_hit}} & bank_b_word) |
+                     ({DATA_W{derived_a_hit}} & derived_a_word) |
+                     ({DATA_W{derived_b_hit}} & derived_b_word);
+
+  assign mapped = register_hit || counter_hit || stage_hit || live_hit || bank_a_hit ||
+                  bank_b_hit || derived_hit;
+  assign read_only = (register_hit && register_read_only) || counter_hit || live_hit ||
+                     bank_a_hit || bank_b_hit || derived_hit;
+
+  // Write data with its byte strobes; W1C and CMD bits see zero in the other bytes
+  wire [DATA_W-1:0] write_mask;
+  wire [DATA_W-1:0] write_keep;
+  wire [DATA_W-1:0] write_data;
+  wire [DATA_W-1:0] msigma_written;
   wire              msigma_bad;
 
-  assign written = merge_bytes(read_data, s_apb_pwdata, s_apb_pstrb);
-  assign written_ones = s_apb_pwdata[IRQ_W-1:0] & {IRQ_W{s_apb_pstrb[0]}};
-  assign msigma_bad   = (word == REG_MSIGMA[ADDR_W-1:2]) &&
-                        !(written[0] && written >= 32'd7 && written <= 32'd63);
+  assign write_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+  assign write_keep = ~write_mask;
+  assign write_data = s_apb_pwdata & write_mask;
+  assign msigma_written = ({{(DATA_W - FIELD6_W) {1'b0}}, msigma_reg} & write_keep) | write_data;
+  assign msigma_bad = (word == REG_MSIGMA[ADDR_W-1:2]) &&
+                      !(msigma_written[0] && msigma_written >= 32'd7 && msigma_written <= 32'd63);
 
   wire error;
   wire decode_error;
@@ -576,18 +606,23 @@ module mk_regs (
   assign error        = access && decode_error;
   assign write_enable = write_access && !error;
 
-  // PSLVERR from the setup-phase decode, so no port-to-port path. The register
-  // loads in every cycle, reset included, because a transfer held in reset
-  // completes in the first cycle after it.
-  reg error_reg;
+  // ---------------------------------------------------------------------------
+  // APB response
+  // ---------------------------------------------------------------------------
+  // PSLVERR and PRDATA come from the setup-phase decode, so no port-to-port
+  // path. Both registers load in every cycle, reset included, because a
+  // transfer held in reset completes in the first cycle after it.
+  reg              error_reg;
+  reg [DATA_W-1:0] read_data_reg;
 
   always @(posedge clk) begin
-    error_reg <= decode_error;
+    error_reg     <= decode_error;
+    read_data_reg <= read_pending ? read_data : {DATA_W{1'b0}};
   end
 
   assign s_apb_pready  = rst_n;
   assign s_apb_pslverr = access && error_reg;
-  assign s_apb_prdata  = (access && !s_apb_pwrite) ? read_data : {DATA_W{1'b0}};
+  assign s_apb_prdata  = read_data_reg;
 
   // ---------------------------------------------------------------------------
   // Writes
@@ -623,27 +658,49 @@ module mk_regs (
       wdog_window_reg    <= {DATA_W{1'b0}};
       reject_restart_reg <= {DATA_W{1'b0}};
     end else begin
-      if (write_to(REG_CTRL[ADDR_W-1:2])) ctrl_reg <= written[CTRL_W-1:0];
-      if (write_to(REG_MSIGMA[ADDR_W-1:2])) msigma_reg <= written[FIELD6_W-1:0];
-      if (write_to(REG_LEAD[ADDR_W-1:2])) lead_reg <= written[FIELD6_W-1:0];
-      if (write_to(REG_LANE_DELAY[ADDR_W-1:2])) lane_delay_reg <= written;
-      if (write_to(REG_MU[ADDR_W-1:2])) mu_reg <= written[MU_W-1:0];
-      if (write_to(REG_ZETA[ADDR_W-1:2])) zeta_reg <= written[ZETA_W-1:0];
-      if (write_to(REG_REF_FREQ[ADDR_W-1:2])) ref_freq_reg <= written;
-      if (write_to(REG_REF_AMP[ADDR_W-1:2])) ref_amp_reg <= written[AMP_W-1:0];
-      if (write_to(REG_TRIM_PHASE[ADDR_W-1:2])) trim_phase_reg <= written;
-      if (write_to(REG_TRIM_AMP[ADDR_W-1:2])) trim_amp_reg <= written[TRIM_AMP_W-1:0];
-      if (write_to(REG_COMMIT_INTERVAL[ADDR_W-1:2])) interval_reg <= written[INTERVAL_W-1:0];
-      if (write_to(REG_IRQ_ENABLE[ADDR_W-1:2])) irq_enable_reg <= written[IRQ_W-1:0];
-      if (write_to(REG_GUARD_CTRL[ADDR_W-1:2])) guard_ctrl_reg <= written[GUARD_CTRL_W-1:0];
-      if (write_to(REG_OUTLIER_MULT[ADDR_W-1:2])) outlier_mult_reg <= written;
-      if (write_to(REG_OUTLIER_FLOOR[ADDR_W-1:2])) outlier_floor_reg <= written;
-      if (write_to(REG_OUTLIER_CEIL[ADDR_W-1:2])) outlier_ceil_reg <= written;
-      if (write_to(REG_ACQ_EXIT[ADDR_W-1:2])) acq_exit_reg <= written;
-      if (write_to(REG_OOB_THRESH[ADDR_W-1:2])) oob_thresh_reg <= written;
-      if (write_to(REG_WDOG_MULT[ADDR_W-1:2])) wdog_mult_reg <= written;
-      if (write_to(REG_WDOG_WINDOW[ADDR_W-1:2])) wdog_window_reg <= written;
-      if (write_to(REG_REJECT_RESTART[ADDR_W-1:2])) reject_restart_reg <= written;
+      if (write_to(REG_CTRL[ADDR_W-1:2]))
+        ctrl_reg <= (ctrl_reg & write_keep[CTRL_W-1:0]) | write_data[CTRL_W-1:0];
+      if (write_to(REG_MSIGMA[ADDR_W-1:2]))
+        msigma_reg <= (msigma_reg & write_keep[FIELD6_W-1:0]) | write_data[FIELD6_W-1:0];
+      if (write_to(REG_LEAD[ADDR_W-1:2]))
+        lead_reg <= (lead_reg & write_keep[FIELD6_W-1:0]) | write_data[FIELD6_W-1:0];
+      if (write_to(REG_LANE_DELAY[ADDR_W-1:2]))
+        lane_delay_reg <= (lane_delay_reg & write_keep) | write_data;
+      if (write_to(REG_MU[ADDR_W-1:2]))
+        mu_reg <= (mu_reg & write_keep[MU_W-1:0]) | write_data[MU_W-1:0];
+      if (write_to(REG_ZETA[ADDR_W-1:2]))
+        zeta_reg <= (zeta_reg & write_keep[ZETA_W-1:0]) | write_data[ZETA_W-1:0];
+      if (write_to(REG_REF_FREQ[ADDR_W-1:2]))
+        ref_freq_reg <= (ref_freq_reg & write_keep) | write_data;
+      if (write_to(REG_REF_AMP[ADDR_W-1:2]))
+        ref_amp_reg <= (ref_amp_reg & write_keep[AMP_W-1:0]) | write_data[AMP_W-1:0];
+      if (write_to(REG_TRIM_PHASE[ADDR_W-1:2]))
+        trim_phase_reg <= (trim_phase_reg & write_keep) | write_data;
+      if (write_to(REG_TRIM_AMP[ADDR_W-1:2]))
+        trim_amp_reg <= (trim_amp_reg & write_keep[TRIM_AMP_W-1:0]) | write_data[TRIM_AMP_W-1:0];
+      if (write_to(REG_COMMIT_INTERVAL[ADDR_W-1:2]))
+        interval_reg <= (interval_reg & write_keep[INTERVAL_W-1:0]) | write_data[INTERVAL_W-1:0];
+      if (write_to(REG_IRQ_ENABLE[ADDR_W-1:2]))
+        irq_enable_reg <= (irq_enable_reg & write_keep[IRQ_W-1:0]) | write_data[IRQ_W-1:0];
+      if (write_to(REG_GUARD_CTRL[ADDR_W-1:2]))
+        guard_ctrl_reg <= (guard_ctrl_reg & write_keep[GUARD_CTRL_W-1:0]) |
+                          write_data[GUARD_CTRL_W-1:0];
+      if (write_to(REG_OUTLIER_MULT[ADDR_W-1:2]))
+        outlier_mult_reg <= (outlier_mult_reg & write_keep) | write_data;
+      if (write_to(REG_OUTLIER_FLOOR[ADDR_W-1:2]))
+        outlier_floor_reg <= (outlier_floor_reg & write_keep) | write_data;
+      if (write_to(REG_OUTLIER_CEIL[ADDR_W-1:2]))
+        outlier_ceil_reg <= (outlier_ceil_reg & write_keep) | write_data;
+      if (write_to(REG_ACQ_EXIT[ADDR_W-1:2]))
+        acq_exit_reg <= (acq_exit_reg & write_keep) | write_data;
+      if (write_to(REG_OOB_THRESH[ADDR_W-1:2]))
+        oob_thresh_reg <= (oob_thresh_reg & write_keep) | write_data;
+      if (write_to(REG_WDOG_MULT[ADDR_W-1:2]))
+        wdog_mult_reg <= (wdog_mult_reg & write_keep) | write_data;
+      if (write_to(REG_WDOG_WINDOW[ADDR_W-1:2]))
+        wdog_window_reg <= (wdog_window_reg & write_keep) | write_data;
+      if (write_to(REG_REJECT_RESTART[ADDR_W-1:2]))
+        reject_restart_reg <= (reject_restart_reg & write_keep) | write_data;
     end
   end
 
@@ -660,9 +717,15 @@ module mk_regs (
           stage_beta_reg[index*PAR_W+:PAR_W]  <= {PAR_W{1'b0}};
           stage_phi_reg[index*PAR_W+:PAR_W]   <= {PAR_W{1'b0}};
         end else if (write_stage && lane == index) begin
-          if (field == FIELD_ALPHA) stage_alpha_reg[index*PAR_W+:PAR_W] <= written[PAR_W-1:0];
-          if (field == FIELD_BETA) stage_beta_reg[index*PAR_W+:PAR_W] <= written[PAR_W-1:0];
-          if (field == FIELD_PHI) stage_phi_reg[index*PAR_W+:PAR_W] <= written[PAR_W-1:0];
+          if (field == FIELD_ALPHA)
+            stage_alpha_reg[index*PAR_W+:PAR_W] <=
+              (stage_alpha_reg[index*PAR_W+:PAR_W] & write_keep[PAR_W-1:0]) | write_data[PAR_W-1:0];
+          if (field == FIELD_BETA)
+            stage_beta_reg[index*PAR_W+:PAR_W] <=
+              (stage_beta_reg[index*PAR_W+:PAR_W] & write_keep[PAR_W-1:0]) | write_data[PAR_W-1:0];
+          if (field == FIELD_PHI)
+            stage_phi_reg[index*PAR_W+:PAR_W] <=
+              (stage_phi_reg[index*PAR_W+:PAR_W] & write_keep[PAR_W-1:0]) | write_data[PAR_W-1:0];
         end
       end
     end
@@ -672,7 +735,7 @@ module mk_regs (
   // Commands
   // ---------------------------------------------------------------------------
   wire [3:0] command;
-  assign command = write_to(REG_CMD[ADDR_W-1:2]) ? written_ones[3:0] : 4'd0;
+  assign command = write_to(REG_CMD[ADDR_W-1:2]) ? write_data[3:0] : 4'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -727,6 +790,7 @@ module mk_regs (
   // ---------------------------------------------------------------------------
   // Interrupt
   // ---------------------------------------------------------------------------
+  reg              ref_error_reg;
   wire [IRQ_W-1:0] irq_set;
   wire [IRQ_W-1:0] irq_clear;
 
@@ -739,15 +803,18 @@ module mk_regs (
   assign irq_set[IRQ_ROLLBACK] = inc_freeze;
   assign irq_set[IRQ_BUSY_SKIP] = (inc_busy_skip != 2'd0);
   assign irq_set[IRQ_ACQUIRE] = inc_acquire;
+  assign irq_set[IRQ_REF_ERROR] = ref_error && !ref_error_reg;
 
-  assign irq_clear = write_to(REG_IRQ_STATUS[ADDR_W-1:2]) ? written_ones[IRQ_W-1:0] : {IRQ_W{1'b0}};
+  assign irq_clear = write_to(REG_IRQ_STATUS[ADDR_W-1:2]) ? write_data[IRQ_W-1:0] : {IRQ_W{1'b0}};
 
   // A bit set in the cycle it is written 1 stays set
   always @(posedge clk) begin
     if (!rst_n) begin
       irq_status_reg <= {IRQ_W{1'b0}};
+      ref_error_reg  <= 1'b0;
     end else begin
       irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
+      ref_error_reg  <= ref_error;
     end
   end
 

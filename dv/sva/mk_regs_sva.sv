@@ -11,12 +11,15 @@ module mk_regs_sva (
     input logic        s_apb_pready,
     input logic        s_apb_pslverr,
     input logic [31:0] s_apb_prdata,
+    input logic [31:0] read_data,
     input logic        cmd_commit,
     input logic        cmd_discard,
     input logic        cmd_ovr_clear,
     input logic        irq,
     input logic        inc_acquire,
-    input logic [ 7:0] irq_status_reg
+    input logic        ref_error,
+    input logic        ref_error_reg,
+    input logic [ 8:0] irq_status_reg
 );
 
   logic access;
@@ -32,6 +35,13 @@ module mk_regs_sva (
 
   a_rdata_access :
   assert property (@(posedge clk) disable iff (!rst_n) (s_apb_prdata != 32'd0) |-> access && !s_apb_pwrite);
+
+  // Read data of the access phase is the selection of the cycle before it,
+  // the setup phase or, for a transfer held in reset, the last reset cycle
+  a_rdata_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !s_apb_pwrite |-> s_apb_prdata == $past(
+      read_data
+  ));
 
   // Command pulses last one cycle and follow a write access
   a_commit_pulse :
@@ -56,6 +66,16 @@ module mk_regs_sva (
       irq_status_reg[7]
   ) |-> $past(
       inc_acquire
+  ));
+
+  // The reference error interrupt sets only on a rise of the error
+  a_ref_error_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && irq_status_reg[8] && !$past(
+      irq_status_reg[8]
+  ) |-> $past(
+      ref_error && !ref_error_reg
   ));
 
   // Quiet ports in reset

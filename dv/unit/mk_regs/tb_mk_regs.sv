@@ -37,7 +37,7 @@ module tb_mk_regs;
 
   logic bank_active = 0, bank_model = 0, commit_pending = 0, est_busy = 0;
   logic guard_acquire = 1, lead_draining = 0;
-  logic guard_last_good = 0, guard_oob = 0, inc_acquire = 0;
+  logic guard_last_good = 0, guard_oob = 0, inc_acquire = 0, ref_error = 0;
   logic [2:0] guard_mu_shift = '0;
   logic [23:0] guard_residual = 24'h800000, guard_floor = '0;
   logic [31:0] guard_oob_power = '0;
@@ -114,6 +114,7 @@ module tb_mk_regs;
       .lead_draining      (lead_draining),
       .fifo_level         (fifo_level),
       .ovr_sticky         (ovr_sticky),
+      .ref_error          (ref_error),
       .inc_rej_ovr        (inc_rej_ovr),
       .inc_rej_invalid    (inc_rej_invalid),
       .inc_rej_outlier    (inc_rej_outlier),
@@ -189,7 +190,7 @@ module tb_mk_regs;
     add(12'h038, RO, 32'h00000000, 0);
     add(12'h03C, RO, 32'h0000006B, 0);
     add(12'h040, W1C, 32'h00000000, 0);
-    add(12'h044, RW, 32'h00000000, 32'hFF);
+    add(12'h044, RW, 32'h00000000, 32'h1FF);
     add(12'h048, RO, 32'h00000000, 0);
     add(12'h04C, RW, 32'h00000002, 32'hF);
     for (int offset = 12'h050; offset <= 12'h06C; offset += 4) begin
@@ -282,6 +283,35 @@ module tb_mk_regs;
       @(negedge clk);
     end
     rst_n = 1'b1;
+  endtask
+
+  task automatic idle(input integer cycles);
+    psel    = 1'b0;
+    penable = 1'b0;
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // A read split at the start of its access phase, so that the caller can
+  // change inputs between the phases
+  task automatic begin_read(input logic [11:0] addr);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    pwdata  = 32'h0;
+    pstrb   = 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+  endtask
+
+  task automatic end_read(input string what, input logic [31:0] want);
+    #1;
+    expect_eq({what, " pready"}, 32'(pready), 1);
+    expect_eq({what, " pslverr"}, 32'(pslverr), 0);
+    expect_eq(what, prdata, want);
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
   endtask
 
   function automatic logic [31:0] sext(logic [31:0] value, integer width);
@@ -420,7 +450,7 @@ module tb_mk_regs;
 
   task automatic test_irq();
     // Each event source sets its own bit
-    write32(12'h044, 32'hFF);
+    write32(12'h044, 32'h1FF);
     @(negedge clk);
     overflow_inc = 7'd3;
     @(negedge clk);
@@ -446,14 +476,17 @@ module tb_mk_regs;
     inc_acquire   = 1;
     @(negedge clk);
     inc_acquire = 0;
+    ref_error   = 1;
+    @(negedge clk);
+    ref_error = 0;
     #1;
     expect_eq("irq all", 32'(irq), 1);
-    read32(12'h040, 32'hFF);
+    read32(12'h040, 32'h1FF);
     write32(12'h044, 32'h0);
     #1;
     expect_eq("irq masked", 32'(irq), 0);
     write32(12'h044, 32'h08);
-    write32(12'h040, 32'hF7);
+    write32(12'h040, 32'h1F7);
     read32(12'h040, 32'h08);
     #1;
     expect_eq("irq commit", 32'(irq), 1);
@@ -482,13 +515,14 @@ module tb_mk_regs;
   endtask
 
   task automatic test_counters();
-    // Increment, and a read during an increment returns the old value
+    // Increments in the setup-phase and access-phase cycles are not seen
     write32(12'h030, 32'h4);
+    idle(1);
     read32(12'h0A4, 32'h0);
     inc_commit   = 1;
     inc_update   = 2'd3;
     overflow_inc = 7'd64;
-    read32(12'h0A4, 32'h1);
+    read32(12'h0A4, 32'h0);
     inc_commit   = 0;
     inc_update   = 0;
     overflow_inc = 0;
@@ -535,6 +569,7 @@ module tb_mk_regs;
     inc_freeze = 0;
     read32(12'h094, 32'hFFFFFFFF);
     write32(12'h030, 32'h4);
+    idle(1);
     read32(12'h098, 32'h0);
     // Every counter counts its own input
     inc_rej_ovr = 1;
@@ -562,7 +597,7 @@ module tb_mk_regs;
     read32(12'h0A0, 3);
     read32(12'h0A4, 1);
     write32(12'h030, 32'h4);
-    write32(12'h040, 32'hFF);
+    write32(12'h040, 32'h1FF);
   endtask
 
   task automatic test_status_and_readback();
@@ -679,21 +714,220 @@ module tb_mk_regs;
     psel = 1'b0;
     penable = 1'b0;
     read32(12'h00C, 32'h15);
-    // Read in the first cycle after reset returns reset values
+    // A read held in a reset of two cycles returns reset values
     @(negedge clk);
     rst_n  = 1'b0;
     psel   = 1'b1;
     pwrite = 1'b0;
-    paddr  = 12'h01C;
+    paddr  = 12'h00C;
     repeat (2) @(negedge clk);
     rst_n   = 1'b1;
     penable = 1'b1;
     #1;
-    expect_eq("first-cycle read", prdata, 32'h09800000);
+    expect_eq("first-cycle read", prdata, 32'h0);
     expect_eq("first-cycle read lead", 32'(cfg_lead), 32'h0);
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
+
+    // A read held in a reset of one cycle returns the values from before it
+    write32(12'h00C, 32'h2A);
+    @(negedge clk);
+    rst_n  = 1'b0;
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = 12'h00C;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    #1;
+    expect_eq("one-cycle reset read pready", 32'(pready), 1);
+    expect_eq("one-cycle reset read", prdata, 32'h2A);
+    expect_eq("one-cycle reset lead", 32'(cfg_lead), 32'h0);
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    read32(12'h00C, 32'h0);
+  endtask
+
+  // Every readback value is the one of the setup-phase cycle
+  task automatic test_sampling();
+    {bank_active, commit_pending, est_busy, guard_acquire, lead_draining} = '0;
+    {bank_model, guard_last_good, guard_oob} = '0;
+    guard_mu_shift = '0;
+
+    // Counter increment before, in and after the setup-phase cycle
+    write32(12'h030, 32'h4);
+    idle(1);
+    inc_update = 2'd1;
+    @(negedge clk);
+    inc_update = 2'd0;
+    read32(12'h0A0, 32'd1);
+    inc_update = 2'd2;
+    begin_read(12'h0A0);
+    inc_update = 2'd0;
+    end_read("update count, increment in the setup phase", 32'd1);
+    read32(12'h0A0, 32'd3);
+    begin_read(12'h0A0);
+    inc_update = 2'd1;
+    end_read("update count, increment in the access phase", 32'd3);
+    inc_update = 2'd0;
+    read32(12'h0A0, 32'd4);
+
+    // Back-to-back reads of a counter that increments every cycle
+    inc_update = 2'd1;
+    read32(12'h0A0, 32'd4);
+    read32(12'h0A0, 32'd6);
+    inc_update = 2'd0;
+    read32(12'h0A0, 32'd8);
+
+    // Counter read right after CMD.CNT_CLEAR, whose pulse is in its setup phase
+    write32(12'h030, 32'h4);
+    read32(12'h0A0, 32'd8);
+    read32(12'h0A0, 32'd0);
+
+    // Interrupt status bit set in the setup-phase cycle
+    write32(12'h040, 32'h1FF);
+    inc_oob = 1'b1;
+    begin_read(12'h040);
+    inc_oob = 1'b0;
+    end_read("IRQ_STATUS, out of band in the setup phase", 32'h0);
+    read32(12'h040, 32'h10);
+    write32(12'h040, 32'h10);
+    read32(12'h040, 32'h0);
+
+    // Status inputs changing between the phases
+    est_busy = 1'b1;
+    begin_read(12'h034);
+    est_busy = 1'b0;
+    end_read("STATUS, busy in the setup phase only", 32'h4);
+    begin_read(12'h034);
+    lead_draining = 1'b1;
+    end_read("STATUS, draining from the access phase", 32'h0);
+    read32(12'h034, 32'h10);
+    lead_draining = 1'b0;
+    fifo_level = 7'd17;
+    begin_read(12'h038);
+    fifo_level = 7'd18;
+    end_read("FIFO_LEVEL", 32'd17);
+    fifo_level = 7'd0;
+    guard_residual = 24'h123456;
+    begin_read(12'h074);
+    guard_residual = 24'h800000;
+    end_read("RESIDUAL", 32'h123456);
+
+    // Live state and banks changing between the phases
+    est_phi[5*24+:24] = 24'h000123;
+    begin_read(12'h258);
+    est_phi[5*24+:24] = 24'hFFF000;
+    end_read("LIVE[5].phi", 32'h123);
+    read32(12'h258, 32'hFFFFF000);
+    est_phi = '0;
+    bank_a_hinv[2*20+:20] = 20'h0AAAA;
+    bank_b_hinv[2*20+:20] = 20'h85555;
+    bank_active = 1'b0;
+    begin_read(12'h524);
+    bank_active = 1'b1;
+    end_read("DERIVED[2].hinv across a bank flip", 32'h0AAAA);
+    read32(12'h524, 32'hFFF85555);
+    bank_active = 1'b0;
+    bank_a_hinv = '0;
+    bank_b_hinv = '0;
+
+    // Read right after a write to the same register
+    write32(12'h01C, 32'h1234_5678);
+    read32(12'h01C, 32'h1234_5678);
+    write32(12'h118, 32'h00FE_DCBA);
+    read32(12'h118, 32'hFFFE_DCBA);
+    write32(12'h118, 32'h0);
+    write32(12'h044, 32'h100);
+    read32(12'h044, 32'h100);
+    write32(12'h044, 32'h100, 0, 4'b0001);
+    read32(12'h044, 32'h100);
+    write32(12'h044, 32'h0);
+    read32(12'h044, 32'h0);
+    write32(12'h01C, 32'h0980_0000);
+  endtask
+
+  // Reference configuration error: STATUS.REF_ERROR and its interrupt
+  task automatic test_ref_error();
+    {bank_active, commit_pending, est_busy, guard_acquire, lead_draining} = '0;
+    write32(12'h040, 32'h1FF);
+    write32(12'h044, 32'h0);
+
+    // Level in STATUS, interrupt on the rise
+    ref_error = 1'b1;
+    @(negedge clk);
+    read32(12'h034, 32'h800);
+    read32(12'h040, 32'h100);
+    #1;
+    expect_eq("irq, reference error masked", 32'(irq), 0);
+    write32(12'h044, 32'h100);
+    #1;
+    expect_eq("irq, reference error", 32'(irq), 1);
+
+    // Cleared while the error stays: no new set
+    write32(12'h040, 32'h100);
+    #1;
+    expect_eq("irq after the clear", 32'(irq), 0);
+    repeat (3) @(negedge clk);
+    read32(12'h040, 32'h0);
+    read32(12'h034, 32'h800);
+
+    // Fall and a second rise; the clear needs byte 1
+    ref_error = 1'b0;
+    @(negedge clk);
+    read32(12'h034, 32'h0);
+    read32(12'h040, 32'h0);
+    ref_error = 1'b1;
+    @(negedge clk);
+    write32(12'h040, 32'h100, 0, 4'b0001);
+    read32(12'h040, 32'h100);
+    write32(12'h040, 32'h100, 0, 4'b0010);
+    read32(12'h040, 32'h0);
+
+    // Rise in the access phase of its own clear: the bit stays set
+    ref_error = 1'b0;
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h040;
+    pwdata = 32'h100;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable   = 1'b1;
+    ref_error = 1'b1;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    read32(12'h040, 32'h100);
+    write32(12'h040, 32'h100);
+
+    // Rise in the setup-phase cycle of a read
+    ref_error = 1'b0;
+    @(negedge clk);
+    read32(12'h040, 32'h0);
+    ref_error = 1'b1;
+    begin_read(12'h034);
+    end_read("STATUS, rise in the setup phase", 32'h800);
+    write32(12'h040, 32'h100);
+    ref_error = 1'b0;
+    @(negedge clk);
+    ref_error = 1'b1;
+    begin_read(12'h040);
+    end_read("IRQ_STATUS, rise in the setup phase", 32'h0);
+    read32(12'h040, 32'h100);
+
+    // An error present in the first cycle after reset sets the bit
+    reset(2);
+    read32(12'h040, 32'h0);
+    read32(12'h040, 32'h100);
+    read32(12'h034, 32'h800);
+    ref_error = 1'b0;
+    write32(12'h040, 32'h100);
+    read32(12'h040, 32'h0);
+    guard_acquire = 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -712,6 +946,8 @@ module tb_mk_regs;
     test_irq();
     test_counters();
     test_status_and_readback();
+    test_sampling();
+    test_ref_error();
     test_first_cycle();
     reset(2);
     test_reset_values();

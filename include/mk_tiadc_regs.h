@@ -160,6 +160,7 @@
 #define MK_TIADC_STATUS_BACKOFF_SHIFT      7u
 #define MK_TIADC_STATUS_BACKOFF_MASK       0x00000380u
 #define MK_TIADC_STATUS_OOB                0x00000400u
+#define MK_TIADC_STATUS_REF_ERROR          0x00000800u
 
 /* IRQ_STATUS (W1C) and IRQ_ENABLE */
 #define MK_TIADC_IRQ_OVERFLOW              0x00000001u
@@ -170,7 +171,8 @@
 #define MK_TIADC_IRQ_ROLLBACK              0x00000020u
 #define MK_TIADC_IRQ_BUSY_SKIP             0x00000040u
 #define MK_TIADC_IRQ_ACQUIRE               0x00000080u
-#define MK_TIADC_IRQ_ALL                   0x000000FFu
+#define MK_TIADC_IRQ_REF_ERROR             0x00000100u
+#define MK_TIADC_IRQ_ALL                   0x000001FFu
 
 /* -----------------------------------------------------------------------------
  * Parameter formats

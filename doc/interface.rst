@@ -627,7 +627,11 @@ outcome is fixed as follows.
    * - counter read while it increments
      - the read returns the value of the setup-phase cycle, so an increment
        in the setup-phase or access-phase cycle is not seen, and a read whose
-       setup phase is in the next cycle sees it
+       setup phase is in a later cycle sees it
+   * - counter read right after ``CMD.CNT_CLEAR``
+     - the clear acts in the cycle after the access phase of the write, so a
+       read whose setup phase is in that cycle returns the count before the
+       clear
    * - ``STATUS``, ``FIFO_LEVEL``, ``OVR_STATUS``, a guard level, the live
        state, a bank or a derived term read while it changes
      - the read returns the value of the setup-phase cycle

@@ -612,6 +612,16 @@ The notes below go with the table.
 * The glue of ``mk_top`` holds instances and wires only, so its cells and
   area are zero and its paths run from the boundary flop of one unit to that
   of another.
+* The ``mk_regs`` row is from the RTL before its read data was registered.
+  On the present RTL, which selects the read data in the APB setup phase
+  (Merak-TIADC Interface Specification, section 6.1) and has the
+  ``ref_error`` input, ``make synth-unit UNIT=mk_regs`` gives 29,496 cells
+  and 3,111 um2, with +716.5 ps of setup slack at the slow corner and
+  +52.0 ps of hold slack at the fast corner. Its worst setup paths run from
+  ``s_apb_paddr`` to the staging registers, and the read path from
+  ``s_apb_paddr`` to the read-data register has +725.3 ps. Synthesis took
+  3 min 40 s and 0.2 GB, and each corner 1 min 48 s and 1 min 33 s at
+  0.3 GB, on the shared machine.
 
 7. Layout
 =========
@@ -796,7 +806,7 @@ holds 3,736 pins two tracks apart, and the first run stopped in pin placement
 (``PPL-0024``). ``syn/pnr/mk_regs.mk`` therefore sets 20 % utilization and
 one track between pins, which gives 10,484 pin slots. The die is kept as
 small as the pins allow, because the read multiplexer between
-``s_apb_paddr`` and ``s_apb_prdata`` reaches every readback port.
+``s_apb_paddr`` and the read-data register reaches every readback port.
 
 7.3 Checks
 ----------
@@ -999,10 +1009,12 @@ in the session is not counted as an attempt.
        runs as usual. The clock tree step found all 32 failing setup
        endpoints at ``s_apb_prdata``, at -351.4 ps, and its repair had
        reached -160.3 ps at best after 800 iterations when this was
-       written. The read path runs from
+       written. In the RTL of that attempt the read path ran from
        ``s_apb_paddr`` through the multiplexer of every readback port to
        ``s_apb_prdata`` with no register, within the 750 ps that the port
-       delays leave, and it had +126.5 ps after synthesis.
+       delays leave, and it had +126.5 ps after synthesis. The present RTL
+       ends the path at a read-data register (section 6.5), and no layout
+       has been run on it.
    * - ``mk_guard_wdog``
      - 13,574
      - second attempt in detailed routing at the end of the session. The

@@ -117,15 +117,19 @@ are reported without failing it. The open items are listed in the table.
        Pass 1 slot 0, one Pass 2 lane and aGSI at three slots are above
        40,000 cells and were not run. The logic of the larger units outside
        their sub-modules has no layout run (section 7.5).
-   * - The ``mk_regs`` read path fails setup in layout
-     - ``s_apb_prdata`` is combinational from ``s_apb_paddr`` through the
-       multiplexer of every readback port, in the 750 ps that the port
-       delays leave. After the clock tree step of the second layout attempt
-       all 32 bits failed at -351.4 ps, and repair had reached -160.3 ps at
-       best when the session ended (``make pnr-unit RUN=mk_regs``). It had
-       +126.5 ps after synthesis. Registering the read data in the setup
-       phase, as ``PSLVERR`` already is, would remove the path and changes the
-       cycle in which readback values are sampled.
+   * - ``mk_regs`` has no layout on its registered read path
+     - The read data is now selected in the APB setup phase into a register
+       that drives ``s_apb_prdata`` (Merak-TIADC Interface Specification,
+       section 6.1), so the path from ``s_apb_paddr`` ends at that register
+       with +725.3 ps of setup slack after synthesis (``make synth-unit
+       UNIT=mk_regs``, Merak-TIADC Build and Check Flow, section 6.5). The
+       layout runs so far were made on the earlier RTL, in which the path
+       reached ``s_apb_prdata`` with no register. There, after the clock
+       tree step of the second attempt, all 32 bits failed at -351.4 ps
+       within the 750 ps that the port delays left, and repair had reached
+       -160.3 ps when the session ended. The register leaves the path
+       1,312.5 ps after the input delay, against 750 ps before, but ``make
+       pnr-unit RUN=mk_regs`` has not been run on the present RTL.
    * - ``mk_cos_lookup`` does not route in the session
      - Its first detailed routing iteration took 80 minutes with three
        threads at 39 % utilization and left more than 7,400 violations, with
@@ -140,9 +144,10 @@ are reported without failing it. The open items are listed in the table.
        module and Pass 1 slots 0 and 1 were not run, because layout runs
        and other builds held the memory of the machine (Merak-TIADC Build
        and Check Flow, section 11.4). ``make gate-reset`` passed every
-       netlist. The ``mk_ingest``, ``mk_nlms`` and ``mk_farrow_est`` RTL
-       changed after these runs (ingest codes reset with their tag, the
-       estimator schedule), and their netlists were not simulated again.
+       netlist. The ``mk_ingest``, ``mk_nlms``, ``mk_farrow_est`` and
+       ``mk_regs`` RTL changed after these runs (ingest codes reset with their
+       tag, the estimator schedule, the registered read data and the
+       reference error input), and their netlists were not simulated again.
    * - The glue netlist runs every stage as stage 1
      - ``make synth-glue`` maps ``mk_top`` with the units as black boxes and
        drops the ``STAGE`` parameter of the six stage instances, and ``make
@@ -209,6 +214,6 @@ are reported without failing it. The open items are listed in the table.
    * - The ``irq`` port is not compared with the model
      - ``dv/tb/check.py`` compares beats, strobes, DAC words and APB
        responses, but not ``irq`` cycle by cycle. The port is checked by the
-       ``mk_regs`` unit test for all eight causes, by ``top.backpressure``
+       ``mk_regs`` unit test for all nine causes, by ``top.backpressure``
        for the overflow cause, and by ``top.soak*`` against the enabled
        ``IRQ_STATUS`` bits in the cycle of every read of it.

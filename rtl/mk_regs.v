@@ -582,7 +582,9 @@ module mk_regs (
   assign read_only = (register_hit && register_read_only) || counter_hit || live_hit ||
                      bank_a_hit || bank_b_hit || derived_hit;
 
-  // Write data with its byte strobes; W1C and CMD bits see zero in the other bytes
+  // Byte strobes merge with each register's own value rather than the read
+  // select, which keeps the read multiplexer off the write paths. W1C and CMD
+  // bits see zero in bytes without a strobe.
   wire [DATA_W-1:0] write_mask;
   wire [DATA_W-1:0] write_keep;
   wire [DATA_W-1:0] write_data;
@@ -609,9 +611,10 @@ module mk_regs (
   // ---------------------------------------------------------------------------
   // APB response
   // ---------------------------------------------------------------------------
-  // PSLVERR and PRDATA come from the setup-phase decode, so no port-to-port
-  // path. Both registers load in every cycle, reset included, because a
-  // transfer held in reset completes in the first cycle after it.
+  // PSLVERR and PRDATA come from registers loaded with the setup-phase decode.
+  // Both load in every cycle, reset included, because a transfer held in reset
+  // completes in the first cycle after it. The read data is zero unless a read
+  // is pending, so PRDATA is zero outside the access phase of a read.
   reg              error_reg;
   reg [DATA_W-1:0] read_data_reg;
 

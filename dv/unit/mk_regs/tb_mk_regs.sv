@@ -351,6 +351,26 @@ module tb_mk_regs;
       write32(12'(offset), 32'h1, 1'b1);
   endtask
 
+  // A write changes its own register only
+  task automatic test_isolation();
+    logic [31:0] value[int];
+    foreach (map[i]) begin
+      if (map[i].access != RW) continue;
+      if (map[i].offset == 12'h008) value[i] = 32'd41;
+      else value[i] = $urandom;
+      write32(map[i].offset, value[i]);
+    end
+    foreach (map[i]) begin
+      if (map[i].access != RW) continue;
+      if (map[i].offset >= 12'h100 && map[i].offset < 12'h200)
+        read32(map[i].offset, sext(value[i], 24));
+      else read32(map[i].offset, value[i] & map[i].mask);
+    end
+    foreach (map[i]) begin
+      if (map[i].access == RW) write32(map[i].offset, map[i].reset);
+    end
+  endtask
+
   task automatic test_unmapped();
     for (int offset = 0; offset < 4096; offset += 4) begin
       if (!is_mapped(12'(offset))) begin
@@ -938,6 +958,7 @@ module tb_mk_regs;
     reset(4);
     test_reset_values();
     test_access_types();
+    test_isolation();
     test_unmapped();
     test_strobes();
     test_msigma();

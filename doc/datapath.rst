@@ -159,8 +159,10 @@ Up to three reserved samples are exported per block in ascending lane order
 (slot 0 holds the lowest lane). A slot carries its lane, its raw aligned code
 (not zeroed), its phase from mk_calsched, its own over-range bit, the
 over-range bit of the lane before it (lane 15 of the previous aligned block for
-lane 0), and the block valid bit. The aligned over-range vector and block valid
-bit are exported every cycle for the guard's history. The export is aligned
+lane 0), the block valid bit and the reference error bit (``res_ref_error``),
+which is ``sched_ref_error`` of the cycle that brought the block's reserved
+mask. The aligned over-range vector and block valid bit are exported every
+cycle for the guard's history. The export is aligned
 with the code output, ``LAT_INGEST`` cycles after the port.
 
 Sticky over-range status sets for every over-range bit of a valid aligned
@@ -195,6 +197,12 @@ the first sample ``n >= 16*c`` with ``n >= r_last + M_new``, where ``r_last``
 is the last instant of the sequence before cycle ``c``. Writing the current
 value is no change.
 
+Check. The settings in force for cycle ``c`` are checked against the rules of
+the Estimator specification, section 10.2, and ``err(c)`` is 1 when any rule
+is broken. ``ref_error`` is ``err(c)`` in cycle ``c``, a register output
+that mk_regs reads as ``STATUS`` bit 11. ``err(0)`` is that of the reset
+values, which is 0.
+
 Suppression. An instant of cycle ``c`` is strobed and reserved only if the
 parameter control mode in force for cycle ``c`` is not off and no lead change
 is draining. Suppressed instants still advance the sequence.
@@ -202,12 +210,17 @@ is draining. Suppressed instants still advance the sequence.
 Strobes. ``cal_inject[l]`` is high in cycle ``c`` exactly when sample
 ``16*c + l`` is a strobed instant.
 
-Delay line. Each cycle pushes an entry with the strobe mask and, for up to
-three strobed lanes in ascending order, the lane and its phase
+Delay line. Each cycle pushes an entry with the strobe mask, ``err(c)`` and,
+for up to three strobed lanes in ascending order, the lane and its phase
 ``P(c) + l*F(c) + TRIM_PHASE(c)``. The entry of cycle ``c`` reaches mk_ingest
 in cycle ``c + L``, where ``L`` is the lead in force, so it belongs to the
-block whose latest lane is at the port in cycle ``c + L``. The line is a
-64-word RAM of 127-bit entries (section 4.7), written every clock. Lead 0
+block whose latest lane is at the port in cycle ``c + L``, and
+``sched_ref_error`` in that cycle is ``err(c)``. A change of the error
+therefore reaches the slots exactly with the first block injected under the
+new settings, and entries already in the line keep the error of their own
+cycle. A cleared or not yet filled entry has no valid slot, and its error bit
+is 0. The line is a 64-word RAM of 128-bit entries (section 4.7), written
+every clock. Lead 0
 takes the entry being formed and lead 1 the entry register. For a longer lead
 the entry is read from the RAM one clock before its use, at an address other
 than the one being written, and its slot lanes and phases are undefined while
@@ -367,9 +380,9 @@ not read. The mapping is given in the following table.
      - 5
      - 24
    * - mk_calsched lead delay line
-     - 64 x 127
+     - 64 x 128
      - 2
-     - 1
+     - 0
 
 The Liberty view of the macro times ``rdata_out`` from the rising edge of
 ``rclk`` only (218 ps clock to output, 50 ps setup and hold on every input), so
@@ -455,6 +468,10 @@ The ports of the signal-path units are listed below.
      - in
      - 3, 12, 96
      - its slots
+   * - ``sched_ref_error``
+     - in
+     - 1
+     - reference error of the entry that brought the reserved mask
    * - ``ovr_clear``
      - in
      - 1
@@ -468,6 +485,10 @@ The ports of the signal-path units are listed below.
      - out
      - 3, 12, 36, 96, 3, 3
      - reserved-sample export
+   * - ``res_ref_error``
+     - out
+     - 1
+     - reference error of the block's slots, to mk_guard
    * - ``res_blk_valid``, ``res_ovr_vec``
      - out
      - 1, 16
@@ -496,14 +517,14 @@ The ports of the signal-path units are listed below.
      - out
      - 16, 12
      - top-level ports
-   * - ``sched_res_mask``, ``sched_slot_*``
+   * - ``sched_res_mask``, ``sched_slot_*``, ``sched_ref_error``
      - out
-     - 16, 3/12/96
+     - 16, 3/12/96, 1
      - to mk_ingest
-   * - ``lead_draining``
+   * - ``lead_draining``, ``ref_error``
      - out
-     - 1
-     - status
+     - 1, 1
+     - to mk_regs, ``STATUS`` bits 4 and 11
 
 .. list-table:: mk_ogcorr, mk_gsi_stage, mk_bweq and mk_axis_out
    :header-rows: 1

@@ -301,6 +301,16 @@ subfilter.
 Without the correction, the phase of each tap would be rounded to 1/4096
 turn, and the error would reach 2.3e-3 at frequencies off the 2^20 grid.
 
+The bound is a property of the computation, not of the subfilters. The
+subfilters are a Farrow model of the mismatch designed over ``|w| <= 0.8 pi``
+(Merak-TIADC Coefficient Design, sections 3.1 and 3.2), so ``G_l`` describes
+the mismatch only for a reference inside that band, which is ``|F| <= 0.4``
+turn with ``F`` read as a signed fraction of a turn. Outside it the responses
+are still computed within the bound, but they no longer follow the mismatch.
+At ``REF_FREQ`` 0x7D00_0000, ``|G_1|`` of ``VDF_T_C1`` is 0.84 against about
+3.07 for an exact derivative, and ``phi`` runs to its clamp. Such a value is a
+reference configuration error (section 10.2).
+
 4. Slot Arithmetic
 ==================
 
@@ -552,12 +562,20 @@ uses it.
 7.1 Qualification
 -----------------
 
+A slot (``res_slot_valid`` high) with ``res_ref_error`` high in ``T0`` carries
+a reference configuration error (section 10.2) and is dropped before
+qualification. It is neither accepted nor rejected. Its bit of
+``gd_slot_accept`` is low in ``T0+1``, it adds to no ``inc_*`` port and to no
+``EVT_REJECT``, and it is never tested, so it moves no guard state. This holds
+for a slot of an invalid block and a slot near over-range as well.
+
 mk_guard keeps the over-range vectors of the 15 blocks before the current one,
-each masked by its own block valid bit and zero after reset. With ``H`` =
-``GUARD_CTRL[3:0]`` sampled in cycle ``T0``, a slot (``res_slot_valid`` high)
-is rejected for the first reason that applies in the following order. Only a
-slot that passes the first two reasons and starts an update (section 7.3)
-meets the third.
+each masked by its own block valid bit and zero after reset. The history takes
+every block, including a block whose slots are dropped, because it describes
+the input and not the slot. With ``H`` = ``GUARD_CTRL[3:0]`` sampled in cycle
+``T0``, every other slot is rejected for the first reason that applies in the
+following order. Only a slot that passes the first two reasons and starts an
+update (section 7.3) meets the third.
 
 .. list-table:: Rejection
    :header-rows: 1
@@ -1002,7 +1020,7 @@ layout of the Datapath and Unit Contract, section 6.
      - mk_farrow_est
      - 3
      - ``T0+1``
-     - slot valid and not rejected
+     - slot valid, not dropped and not rejected
    * - ``fe_read_lane``
      - mk_farrow_est
      - mk_nlms
@@ -1097,6 +1115,9 @@ register.
 10. Reference Frequency
 =======================
 
+10.1 Choice of frequency
+------------------------
+
 ``theta`` of one sub-ADC steps by ``16*Msigma*F`` between its updates. The
 step must stay away from 0 and from half a turn, or the regressor loses rank,
 and ``|G_1|`` grows with the frequency, so ``phi`` converges faster at higher
@@ -1113,13 +1134,46 @@ bandwidth model converges more slowly than the timing model at the same
 Msigma, because its ``|G_1|`` is smaller at the reference frequency. For LMS
 (``CTRL.EST_LMS`` 1), ``MU`` = 0x8000 (0.5) is the recommended step size.
 
-The responses ``G_l`` meet the bound of section 3.3 at every ``F``, so any
-``REF_FREQ`` can be used. The slot phase of section 4.1 is still rounded to
-the table grid of 1/4096 turn. When ``F`` or ``TRIM_PHASE`` is not a multiple
-of 2^20, ``u_l`` therefore carries a phase error of up to ``pi/4096`` rad,
-which is the residual of the slot phase. It changes from one update of a
+The slot phase of section 4.1 is rounded to the table grid of 1/4096 turn.
+When ``F`` or ``TRIM_PHASE`` is not a multiple of 2^20, ``u_l`` therefore
+carries a phase error of up to ``pi/4096`` rad, which is the residual of the
+slot phase. It changes from one update of a
 sub-ADC to the next when ``16*Msigma*F`` is not a multiple of 2^20, and it is
 the same for every slot when only ``TRIM_PHASE`` is off the grid.
+
+10.2 Legal range
+----------------
+
+A reference whose subfilter responses do not follow the mismatch (section 3.3)
+would drive the estimator to its clamps, so the settings are checked before
+any reserved sample is used. The rules are listed below, with ``F`` read as a
+signed fraction of a turn. A setting that breaks any of them is a reference
+configuration error.
+
+.. list-table:: Reference configuration rules
+   :header-rows: 1
+
+   * - Rule
+     - Settings checked
+     - Legal when
+   * - Design band
+     - ``REF_FREQ``
+     - ``REF_FREQ <= 0x6666_6666`` or ``REF_FREQ >= 0x9999_999A``
+       (``|F| <= 0.4`` turn, 0.8 of Nyquist)
+
+mk_calsched evaluates the rules on the settings in force for every inject
+cycle ``c`` (Datapath and Unit Contract, section 4.2) and forms the error
+``err(c)``, which is 1 when any rule is broken. ``err(c)`` travels with the
+entry of cycle ``c`` through the lead delay line, so every slot of the block
+that the entry reaches carries it as ``res_ref_error`` in its ``T0``. mk_guard
+drops such a slot (section 7.1). Nothing else in the estimator changes. A
+change of ``REF_FREQ`` starts a pass (section 3.2) and is a reference change
+for acquisition (section 7.5) whether the new value is legal or not. The
+watchdog window of section 7.6 runs on the clock and is not held, and a
+dropped slot adds nothing to the levels it compares. While the error lasts the
+estimator state therefore moves only by a load, and auto commits keep writing
+the banks with the same parameters. The ports and registers that report the error are given in
+the Interface Specification, section 3.4.
 
 11. Implementation Results
 ==========================

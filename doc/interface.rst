@@ -170,6 +170,42 @@ lead's number of clocks, then clears the delay line and continues with the new
 lead. A ``LEAD`` value written during a drain is taken when the drain ends,
 and starts a second drain if it differs from the lead just taken.
 
+3.4 Reference configuration error
+---------------------------------
+
+The estimator can fit the sub-ADC parameters only to a reference that lies in
+the design band of its subfilters. A ``REF_FREQ`` value that breaks a rule of
+the Estimator specification, section 10.2, is a reference configuration
+error. The error is a property of the inject timeline. Inject cycle ``c`` has
+the error of the settings in force for it (section 3.2), so after a
+``REF_FREQ`` write whose access phase is in cycle ``w`` the new error state
+applies to inject cycles ``w+2`` and later.
+
+A reserved sample carries the error state of the inject cycle in which it was
+strobed on ``cal_inject``. Samples strobed before a change keep the old state
+while they pass the lead delay line, and the first sample strobed under the
+new settings carries the new one. A sample that carries the error is zeroed,
+rebuilt and flagged as reconstructed in ``TUSER`` like every reserved sample,
+but it updates nothing. It makes no estimator update, moves no guard state,
+and is counted in no counter. It raises neither the reject flag of ``TUSER``
+nor ``IRQ_STATUS`` bit 1, even when its block is invalid or over-range is
+near it. Injection, ``cal_dac_word``, compensation and the commits of every
+mode go on unchanged. Because the estimator state does not move, auto commits
+write the banks with the parameters they already hold. A ``REF_FREQ`` change
+starts acquisition and holds the estimator for its pass whether the new value
+is legal or not (Estimator specification, sections 3.2 and 7.5).
+
+``STATUS`` bit 11 (``REF_ERROR``) is the error state of inject cycle ``t`` in
+cycle ``t``. It is a level and clears when the value in force is legal again.
+A read whose setup phase is in cycle ``s`` returns the state of inject cycle
+``s``, so after a write whose access phase is in cycle ``w`` a read with its
+setup phase in cycle ``w+2`` or later sees the new state. ``IRQ_STATUS`` bit 8
+(reference error) is set at the end of every cycle in which ``REF_ERROR`` is 1
+and was 0 in the cycle before, and reads 1 from the next cycle. Writing the
+same or another illegal value while the error stands sets nothing. ``REF_ERROR``
+is 0 in reset and in cycle 0, because the reset value of ``REF_FREQ`` is
+legal.
+
 4. Modes
 ========
 
@@ -661,5 +697,6 @@ set. Each ``IRQ_STATUS`` bit sets on its event and clears when written 1. The
 overflow bit sets on every drop or discard, and the reject bit on every
 rejection, including reserved samples of invalid blocks and outliers. The out
 of band bit sets when the out-of-band flag rises, the rollback bit on every
-divergence, and the acquisition bit on every entry into acquisition other
-than reset.
+divergence, the acquisition bit on every entry into acquisition other than
+reset, and the reference error bit when ``STATUS.REF_ERROR`` rises (section
+3.4).

@@ -200,10 +200,8 @@ cycle ``t``. It is a level and clears when the value in force is legal again.
 A read whose setup phase is in cycle ``s`` returns the state of inject cycle
 ``s``, so after a write whose access phase is in cycle ``w`` a read with its
 setup phase in cycle ``w+2`` or later sees the new state. ``IRQ_STATUS`` bit 8
-(reference error) is set at the end of every cycle in which ``REF_ERROR`` is 1
-and was 0 in the cycle before, and reads 1 from the next cycle. Writing the
-same or another illegal value while the error stands sets nothing. ``REF_ERROR``
-is 0 in reset and in cycle 0, because the reset value of ``REF_FREQ`` is
+sets when ``REF_ERROR`` rises (section 8). ``REF_ERROR`` is 0 from the second
+cycle of a reset and in cycle 0, because the reset value of ``REF_FREQ`` is
 legal.
 
 4. Modes
@@ -697,6 +695,5 @@ set. Each ``IRQ_STATUS`` bit sets on its event and clears when written 1. The
 overflow bit sets on every drop or discard, and the reject bit on every
 rejection, including reserved samples of invalid blocks and outliers. The out
 of band bit sets when the out-of-band flag rises, the rollback bit on every
-divergence, the acquisition bit on every entry into acquisition other than
-reset, and the reference error bit when ``STATUS.REF_ERROR`` rises (section
-3.4).
+divergence, and the acquisition bit on every entry into acquisition other
+than reset.

@@ -17,7 +17,9 @@ module mk_calsched (
     sched_slot_valid,
     sched_slot_lane,
     sched_slot_phase,
-    lead_draining
+    sched_ref_error,
+    lead_draining,
+    ref_error
 );
 
   `include "mk_defs.vh"
@@ -39,13 +41,15 @@ module mk_calsched (
   localparam integer QUARTER = 1 << QUARTER_W;
   localparam integer COS_AT_ZERO = 131071;
 
-  // Delay line entry: mask, slot valid bits, slot lanes and slot phases
+  // Delay line entry: mask, slot valid bits, reference error, slot lanes and
+  // slot phases
   localparam integer E_MASK_LSB = 0;
   localparam integer E_VALID_LSB = E_MASK_LSB + LANES;
-  localparam integer E_LANE_LSB = E_VALID_LSB + MAX_RESERVED;
+  localparam integer E_ERROR = E_VALID_LSB + MAX_RESERVED;
+  localparam integer E_LANE_LSB = E_ERROR + 1;
   localparam integer E_PHASE_LSB = E_LANE_LSB + MAX_RESERVED * LANE_IDX_W;
   localparam integer ENTRY_W = E_PHASE_LSB + MAX_RESERVED * PHASE_W;
-  localparam integer CTRL_W = LANES + MAX_RESERVED;
+  localparam integer CTRL_W = E_LANE_LSB;
   localparam integer DATA_W = ENTRY_W - CTRL_W;
 
   input wire clk;
@@ -62,7 +66,9 @@ module mk_calsched (
   output wire [MAX_RESERVED-1:0] sched_slot_valid;
   output wire [MAX_RESERVED*LANE_IDX_W-1:0] sched_slot_lane;
   output wire [MAX_RESERVED*PHASE_W-1:0] sched_slot_phase;
+  output wire sched_ref_error;
   output wire lead_draining;
+  output wire ref_error;
 
   // ---------------------------------------------------------------------------
   // Full-turn cosine from the quarter table
@@ -88,10 +94,12 @@ module mk_calsched (
   function [ENTRY_W-1:0] start_entry;
     input integer spacing;
     input strobed;
+    input error;
     integer position;
     integer count;
     begin
       start_entry = {ENTRY_W{1'b0}};
+      start_entry[E_ERROR] = error;
       count = 0;
       for (position = 0; position < LANES; position = position + spacing) begin
         start_entry[E_MASK_LSB+position] = strobed;
@@ -101,6 +109,20 @@ module mk_calsched (
             TRIM_PHASE_RESET + position * REF_FREQ_RESET;
         count = count + 1;
       end
+    end
+  endfunction
+
+  // Reference configuration rules, one bit each
+  localparam integer RULES = 1;
+  localparam integer RULE_BAND = 0;
+  localparam [PHASE_W-1:0] BAND_TOP = 32'h6666_6666;
+  localparam [PHASE_W-1:0] BAND_BOTTOM = 32'h9999_999A;
+
+  function [RULES-1:0] rules_broken;
+    input [PHASE_W-1:0] ref_freq;
+    begin
+      rules_broken = {RULES{1'b0}};
+      rules_broken[RULE_BAND] = (ref_freq > BAND_TOP) && (ref_freq < BAND_BOTTOM);
     end
   endfunction
 
@@ -121,7 +143,8 @@ module mk_calsched (
   localparam [DAC_PROD_W-1:0] DAC_HALF = 1 << (DAC_SHIFT - 1);
   localparam integer DAC_START = (REF_AMP_RESET * COS_AT_ZERO + DAC_HALF) >> DAC_SHIFT;
   localparam [0:0] START_STROBED = CTRL_RESET[CTRL_MODE_LSB+:2] != MODE_OFF;
-  localparam [ENTRY_W-1:0] ENTRY_START = start_entry(MSIGMA_RESET, START_STROBED);
+  localparam [0:0] ERROR_START = |rules_broken(REF_FREQ_RESET);
+  localparam [ENTRY_W-1:0] ENTRY_START = start_entry(MSIGMA_RESET, START_STROBED, ERROR_START);
 
   // ---------------------------------------------------------------------------
   // NCO and DAC word
@@ -284,6 +307,16 @@ module mk_calsched (
   end
 
   // ---------------------------------------------------------------------------
+  // Reference configuration check
+  // ---------------------------------------------------------------------------
+  // The settings at the inputs are those in force for the next cycle, so the
+  // error is formed beside the entry and the entry register holds the error
+  // of the cycle in progress.
+  wire error_next;
+
+  assign error_next = |rules_broken(cfg_ref_freq);
+
+  // ---------------------------------------------------------------------------
   // Entry of the next cycle
   // ---------------------------------------------------------------------------
   wire [           MAX_RESERVED-1:0] hit = {hit2, hit1, hit0};
@@ -314,6 +347,7 @@ module mk_calsched (
   endgenerate
 
   assign entry_next[E_MASK_LSB+:LANES] = strobe_mask;
+  assign entry_next[E_ERROR] = error_next;
 
   // ---------------------------------------------------------------------------
   // Lead delay line
@@ -387,6 +421,8 @@ module mk_calsched (
   assign sched_slot_valid = sched_ctrl_reg[E_VALID_LSB+:MAX_RESERVED];
   assign sched_slot_lane = sched_data_reg[E_LANE_LSB-CTRL_W+:MAX_RESERVED*LANE_IDX_W];
   assign sched_slot_phase = sched_data_reg[E_PHASE_LSB-CTRL_W+:MAX_RESERVED*PHASE_W];
+  assign sched_ref_error = sched_ctrl_reg[E_ERROR];
   assign lead_draining = draining_reg;
+  assign ref_error = entry_ctrl_reg[E_ERROR];
 
 endmodule

@@ -9,6 +9,7 @@ module mk_guard (
     res_slot_lane,
     res_slot_ovr,
     res_slot_ovr_prev,
+    res_ref_error,
     res_blk_valid,
     res_ovr_vec,
     nl_test,
@@ -89,6 +90,7 @@ module mk_guard (
   input wire [MAX_RESERVED*LANE_IDX_W-1:0] res_slot_lane;
   input wire [MAX_RESERVED-1:0] res_slot_ovr;
   input wire [MAX_RESERVED-1:0] res_slot_ovr_prev;
+  input wire res_ref_error;
   input wire res_blk_valid;
   input wire [LANES-1:0] res_ovr_vec;
   input wire [MAX_RESERVED-1:0] nl_test;
@@ -208,6 +210,14 @@ module mk_guard (
     end
   endfunction
 
+  // A block under a reference configuration error has its slots dropped
+  // here. Every result of the qualification is masked, so such a slot reaches
+  // no counter, flag or level.
+  wire [MAX_RESERVED-1:0] live = {MAX_RESERVED{~res_ref_error}};
+  wire [MAX_RESERVED-1:0] live_accept = accept & live;
+  wire [MAX_RESERVED-1:0] live_reject_ovr = reject_ovr & live;
+  wire [MAX_RESERVED-1:0] live_reject_invalid = reject_invalid & live;
+
   reg [MAX_RESERVED-1:0] accept_reg;
   reg [COUNT_W-1:0] rej_ovr_reg;
   reg [COUNT_W-1:0] rej_invalid_reg;
@@ -218,9 +228,9 @@ module mk_guard (
       rej_ovr_reg     <= {COUNT_W{1'b0}};
       rej_invalid_reg <= {COUNT_W{1'b0}};
     end else begin
-      accept_reg      <= accept;
-      rej_ovr_reg     <= count3(reject_ovr);
-      rej_invalid_reg <= count3(reject_invalid);
+      accept_reg      <= live_accept;
+      rej_ovr_reg     <= count3(live_reject_ovr);
+      rej_invalid_reg <= count3(live_reject_invalid);
     end
   end
 
@@ -321,7 +331,7 @@ module mk_guard (
     if (!rst_n) begin
       reject_line_reg <= {GUARD_EVT_LAT{1'b0}};
     end else begin
-      reject_line_reg[0] <= |(reject_invalid | reject_ovr);
+      reject_line_reg[0] <= |(live_reject_invalid | live_reject_ovr);
       for (entry_index = 1; entry_index < GUARD_EVT_LAT; entry_index = entry_index + 1) begin
         if (entry_index == OUTLIER_AT) begin
           reject_line_reg[entry_index] <= reject_line_reg[entry_index-1] | (|gd_outlier);

@@ -17,6 +17,7 @@ module mk_ingest (
     sched_slot_valid,
     sched_slot_lane,
     sched_slot_phase,
+    sched_ref_error,
     ovr_clear,
     m_code_data,
     m_code_tag,
@@ -26,6 +27,7 @@ module mk_ingest (
     res_slot_phase,
     res_slot_ovr,
     res_slot_ovr_prev,
+    res_ref_error,
     res_blk_valid,
     res_ovr_vec,
     ovr_sticky
@@ -50,6 +52,7 @@ module mk_ingest (
   input wire [MAX_RESERVED-1:0] sched_slot_valid;
   input wire [MAX_RESERVED*LANE_IDX_W-1:0] sched_slot_lane;
   input wire [MAX_RESERVED*PHASE_W-1:0] sched_slot_phase;
+  input wire sched_ref_error;
   input wire ovr_clear;
   output wire [LANES*ADC_W-1:0] m_code_data;
   output wire [TAG_W-1:0] m_code_tag;
@@ -59,6 +62,7 @@ module mk_ingest (
   output wire [MAX_RESERVED*PHASE_W-1:0] res_slot_phase;
   output wire [MAX_RESERVED-1:0] res_slot_ovr;
   output wire [MAX_RESERVED-1:0] res_slot_ovr_prev;
+  output wire res_ref_error;
   output wire res_blk_valid;
   output wire [LANES-1:0] res_ovr_vec;
   output wire [LANES-1:0] ovr_sticky;
@@ -152,6 +156,7 @@ module mk_ingest (
   reg                               form1_reg;
   reg [             TAG_ITER_W-1:0] iter1_reg;
   reg [           MAX_RESERVED-1:0] slot_valid1_reg;
+  reg                               ref_error1_reg;
   reg [MAX_RESERVED*LANE_IDX_W-1:0] slot_lane1_reg;
   reg [   MAX_RESERVED*PHASE_W-1:0] slot_phase1_reg;
 
@@ -171,6 +176,7 @@ module mk_ingest (
       form1_reg       <= 1'b0;
       iter1_reg       <= {TAG_ITER_W{1'b0}};
       slot_valid1_reg <= {MAX_RESERVED{1'b0}};
+      ref_error1_reg  <= 1'b0;
     end else begin
       ovr1_reg        <= align_ovr;
       valid1_reg      <= &align_lane_valid;
@@ -180,6 +186,7 @@ module mk_ingest (
       form1_reg       <= cfg_form;
       iter1_reg       <= cfg_iter;
       slot_valid1_reg <= sched_slot_valid;
+      ref_error1_reg  <= sched_ref_error;
     end
   end
 
@@ -194,6 +201,7 @@ module mk_ingest (
   reg  [   MAX_RESERVED*PHASE_W-1:0] slot_phase2_reg;
   reg  [           MAX_RESERVED-1:0] slot_ovr2_reg;
   reg  [           MAX_RESERVED-1:0] slot_ovr_prev2_reg;
+  reg                                ref_error2_reg;
   reg                                blk_valid2_reg;
   reg  [                  LANES-1:0] ovr2_reg;
   reg  [                  LANES-1:0] sticky_reg;
@@ -249,6 +257,7 @@ module mk_ingest (
       slot_valid2_reg    <= {MAX_RESERVED{1'b0}};
       slot_ovr2_reg      <= {MAX_RESERVED{1'b0}};
       slot_ovr_prev2_reg <= {MAX_RESERVED{1'b0}};
+      ref_error2_reg     <= 1'b0;
       blk_valid2_reg     <= 1'b0;
       ovr2_reg           <= {LANES{1'b0}};
     end else begin
@@ -257,6 +266,7 @@ module mk_ingest (
       slot_valid2_reg    <= slot_valid1_reg;
       slot_ovr2_reg      <= slot_ovr_next;
       slot_ovr_prev2_reg <= slot_ovr_prev_next;
+      ref_error2_reg     <= ref_error1_reg;
       blk_valid2_reg     <= valid1_reg;
       ovr2_reg           <= ovr1_reg;
     end
@@ -287,6 +297,7 @@ module mk_ingest (
   assign res_slot_phase    = slot_phase2_reg;
   assign res_slot_ovr      = slot_ovr2_reg;
   assign res_slot_ovr_prev = slot_ovr_prev2_reg;
+  assign res_ref_error     = ref_error2_reg;
   assign res_blk_valid     = blk_valid2_reg;
   assign res_ovr_vec       = ovr2_reg;
   assign ovr_sticky        = sticky_reg;

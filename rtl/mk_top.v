@@ -142,7 +142,9 @@ module mk_top (
   wire [MAX_RESERVED-1:0] sched_slot_valid;
   wire [MAX_RESERVED*LANE_IDX_W-1:0] sched_slot_lane;
   wire [MAX_RESERVED*PHASE_W-1:0] sched_slot_phase;
+  wire sched_ref_error;
   wire lead_draining;
+  wire ref_error;
 
   wire [LANES*ADC_W-1:0] code_data;
   wire [TAG_W-1:0] code_tag;
@@ -152,6 +154,7 @@ module mk_top (
   wire [MAX_RESERVED*PHASE_W-1:0] res_slot_phase;
   wire [MAX_RESERVED-1:0] res_slot_ovr;
   wire [MAX_RESERVED-1:0] res_slot_ovr_prev;
+  wire res_ref_error;
   wire res_blk_valid;
   wire [LANES-1:0] res_ovr_vec;
   wire [LANES-1:0] ovr_sticky;
@@ -171,7 +174,9 @@ module mk_top (
       .sched_slot_valid(sched_slot_valid),
       .sched_slot_lane (sched_slot_lane),
       .sched_slot_phase(sched_slot_phase),
-      .lead_draining   (lead_draining)
+      .sched_ref_error (sched_ref_error),
+      .lead_draining   (lead_draining),
+      .ref_error       (ref_error)
   );
 
   mk_ingest u_ingest (
@@ -189,6 +194,7 @@ module mk_top (
       .sched_slot_valid (sched_slot_valid),
       .sched_slot_lane  (sched_slot_lane),
       .sched_slot_phase (sched_slot_phase),
+      .sched_ref_error  (sched_ref_error),
       .ovr_clear        (cmd_ovr_clear),
       .m_code_data      (code_data),
       .m_code_tag       (code_tag),
@@ -198,6 +204,7 @@ module mk_top (
       .res_slot_phase   (res_slot_phase),
       .res_slot_ovr     (res_slot_ovr),
       .res_slot_ovr_prev(res_slot_ovr_prev),
+      .res_ref_error    (res_ref_error),
       .res_blk_valid    (res_blk_valid),
       .res_ovr_vec      (res_ovr_vec),
       .ovr_sticky       (ovr_sticky)
@@ -373,6 +380,7 @@ module mk_top (
       .res_slot_lane     (res_slot_lane),
       .res_slot_ovr      (res_slot_ovr),
       .res_slot_ovr_prev (res_slot_ovr_prev),
+      .res_ref_error     (res_ref_error),
       .res_blk_valid     (res_blk_valid),
       .res_ovr_vec       (res_ovr_vec),
       .nl_test           (nl_test),
@@ -595,6 +603,7 @@ module mk_top (
       .guard_floor        (guard_floor),
       .guard_oob_power    (guard_oob_power),
       .lead_draining      (lead_draining),
+      .ref_error          (ref_error),
       .fifo_level         (fifo_level),
       .ovr_sticky         (ovr_sticky),
       .inc_rej_ovr        (inc_rej_ovr),

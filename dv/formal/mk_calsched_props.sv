@@ -20,7 +20,8 @@ module mk_calsched_props (
   localparam int FAR = 127;
   localparam int E_MASK_LSB = 0;
   localparam int E_VALID_LSB = E_MASK_LSB + LANES;
-  localparam int E_LANE_LSB = E_VALID_LSB + MAX_RESERVED;
+  localparam int E_ERROR = E_VALID_LSB + MAX_RESERVED;
+  localparam int E_LANE_LSB = E_ERROR + 1;
   localparam int E_PHASE_LSB = E_LANE_LSB + MAX_RESERVED * LANE_IDX_W;
   localparam int ENTRY_W = E_PHASE_LSB + MAX_RESERVED * PHASE_W;
 
@@ -35,7 +36,9 @@ module mk_calsched_props (
   logic [           MAX_RESERVED-1:0] sched_slot_valid;
   logic [MAX_RESERVED*LANE_IDX_W-1:0] sched_slot_lane;
   logic [   MAX_RESERVED*PHASE_W-1:0] sched_slot_phase;
+  logic                               sched_ref_error;
   logic                               lead_draining;
+  logic                               ref_error;
 
   mk_calsched u_dut (
       .clk             (clk),
@@ -52,7 +55,9 @@ module mk_calsched_props (
       .sched_slot_valid(sched_slot_valid),
       .sched_slot_lane (sched_slot_lane),
       .sched_slot_phase(sched_slot_phase),
-      .lead_draining   (lead_draining)
+      .sched_ref_error (sched_ref_error),
+      .lead_draining   (lead_draining),
+      .ref_error       (ref_error)
   );
 
   // ---------------------------------------------------------------------------

@@ -6,11 +6,14 @@ module mk_calsched_sva (
     input logic        clk,
     input logic        rst_n,
     input logic [ 1:0] cfg_mode,
+    input logic [31:0] cfg_ref_freq,
     input logic [15:0] cal_inject,
     input logic [15:0] sched_res_mask,
     input logic [ 2:0] sched_slot_valid,
     input logic [11:0] sched_slot_lane,
     input logic        lead_draining,
+    input logic        ref_error,
+    input logic        sched_ref_error,
     input logic        rd_en,
     input logic [ 5:0] rd_addr,
     input logic [ 5:0] wr_ptr_reg,
@@ -135,6 +138,53 @@ module mk_calsched_sva (
       rd_en
   ))
   else $error("delay line entry used without a read in the clock before");
+
+  // ---------------------------------------------------------------------------
+  // Reference error
+  // ---------------------------------------------------------------------------
+  // The band is checked here on the signed step, apart from the unsigned
+  // compare of the design. The reset value of REF_FREQ is legal.
+  localparam longint BAND_LIMIT = 64'd1717986918;
+  localparam int HISTORY = 64;
+
+  function automatic logic outside_band(logic [31:0] ref_freq);
+    longint step;
+    step = longint'($signed(ref_freq));
+    return step > BAND_LIMIT || step < -BAND_LIMIT;
+  endfunction
+
+  logic               error_force_reg;
+  logic [HISTORY-1:0] error_history_reg;
+  logic [  HISTORY:0] error_history;
+  logic [        5:0] lead_used_reg;
+  logic               entry_used_reg;
+
+  assign error_history = {error_history_reg, ref_error};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_force_reg   <= 1'b0;
+      error_history_reg <= '0;
+      lead_used_reg     <= 6'd0;
+      entry_used_reg    <= 1'b0;
+    end else begin
+      error_force_reg   <= outside_band(cfg_ref_freq);
+      error_history_reg <= error_history[HISTORY-1:0];
+      lead_used_reg     <= lead_now;
+      entry_used_reg    <= entry_valid;
+    end
+  end
+
+  a_ref_error_level :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_error == error_force_reg)
+  else $error("ref_error is not the band check of the REF_FREQ value in force");
+
+  // The entry at mk_ingest carries the error of the inject cycle it was formed
+  // for, lead clocks back, and a cleared entry carries none.
+  a_error_in_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_ref_error == (entry_used_reg && error_history[{1'b0, lead_used_reg}]))
+  else $error("sched_ref_error differs from the error of its inject cycle");
 
 endmodule
 

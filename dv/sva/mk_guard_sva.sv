@@ -9,6 +9,7 @@ module mk_guard_sva (
     input logic [ 2:0] res_slot_ovr,
     input logic [ 2:0] res_slot_ovr_prev,
     input logic        res_blk_valid,
+    input logic        res_ref_error,
     input logic [ 2:0] gd_slot_accept,
     input logic [ 1:0] inc_rej_ovr,
     input logic [ 1:0] inc_rej_invalid,
@@ -33,7 +34,8 @@ module mk_guard_sva (
     input logic [43:0] s_out_tag,
     input logic [43:0] m_out_tag,
     input logic [ 4:0] event_count,
-    input logic        event_flag
+    input logic        event_flag,
+    input logic        reject_first
 );
 
   localparam logic [43:0] EVENT_FIELD = 44'hF00;
@@ -43,7 +45,8 @@ module mk_guard_sva (
     // An accepted slot was valid, in a valid block and free of its own flags.
     a_accept_clean :
     assert property (@(posedge clk) disable iff (!rst_n) gd_slot_accept[s] |-> $past(
-        res_slot_valid[s] && res_blk_valid && !res_slot_ovr[s] && !res_slot_ovr_prev[s]
+        res_slot_valid[s] && !res_ref_error && res_blk_valid && !res_slot_ovr[s] &&
+        !res_slot_ovr_prev[s]
     ));
 
     // A flagged slot is never accepted.
@@ -57,15 +60,22 @@ module mk_guard_sva (
     assert property (@(posedge clk) disable iff (!rst_n) gd_outlier[s] |-> $past(nl_test[s]));
   end
 
-  // Every valid slot is either accepted or counted once.
+  // Every valid slot without a reference error is either accepted or counted
+  // once.
   a_slots_counted :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> 32'(inc_rej_ovr) + 32'(inc_rej_invalid) + 32'($countones(
       gd_slot_accept
   )) == 32'($countones(
-      $past(res_slot_valid)
+      $past(res_slot_valid & {3{!res_ref_error}})
   )));
+
+  // Reference error: no update request, no count and no reject flag
+  a_error_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) res_ref_error |=> gd_slot_accept == 3'b000 &&
+      inc_rej_ovr == 2'd0 && inc_rej_invalid == 2'd0 && !reject_first)
+  else $error("slot under a reference error reached the estimator or a count");
 
   // Counters move only on their own events
   a_outlier_count :
@@ -154,6 +164,7 @@ bind mk_guard mk_guard_sva u_mk_guard_sva (
     .res_slot_ovr     (res_slot_ovr),
     .res_slot_ovr_prev(res_slot_ovr_prev),
     .res_blk_valid    (res_blk_valid),
+    .res_ref_error    (res_ref_error),
     .gd_slot_accept   (gd_slot_accept),
     .inc_rej_ovr      (inc_rej_ovr),
     .inc_rej_invalid  (inc_rej_invalid),
@@ -178,5 +189,6 @@ bind mk_guard mk_guard_sva u_mk_guard_sva (
     .s_out_tag        (s_out_tag),
     .m_out_tag        (m_out_tag),
     .event_count      (u_wdog.event_count_reg),
-    .event_flag       (u_wdog.event_reg)
+    .event_flag       (u_wdog.event_reg),
+    .reject_first     (reject_line_reg[0])
 );

@@ -21,7 +21,9 @@ module tb_mk_calsched;
   logic [ 2:0] sched_slot_valid;
   logic [11:0] sched_slot_lane;
   logic [95:0] sched_slot_phase;
+  logic        sched_ref_error;
   logic        lead_draining;
+  logic        ref_error;
 
   always #2 clk = ~clk;
 
@@ -40,7 +42,9 @@ module tb_mk_calsched;
       .sched_slot_valid(sched_slot_valid),
       .sched_slot_lane (sched_slot_lane),
       .sched_slot_phase(sched_slot_phase),
-      .lead_draining   (lead_draining)
+      .sched_ref_error (sched_ref_error),
+      .lead_draining   (lead_draining),
+      .ref_error       (ref_error)
   );
 
   // ---------------------------------------------------------------------------
@@ -51,6 +55,7 @@ module tb_mk_calsched;
     int          count;
     int          lane[3];
     logic [31:0] phase[3];
+    logic        error;
   } entry_t;
 
   // Register values after reset
@@ -93,6 +98,24 @@ module tb_mk_calsched;
   longint        reset_cycles;
   longint        longest_wait;
   int            changes_seen   [int];
+  longint        edge_cycles    [logic     [31:0]];
+  longint        error_slots    [3];
+  longint        error_in_flight[3];
+  longint        error_rises;
+  longint        error_falls;
+  logic          error_prev;
+
+  // Reference band of the estimator specification, section 10.2, on the
+  // signed step: |F| <= 0.4 turn
+  function automatic logic band_error(logic [31:0] ref_freq);
+    longint step;
+    step = longint'($signed(ref_freq));
+    return step > 64'sd1717986918 || step < -64'sd1717986918;
+  endfunction
+
+  function automatic int lead_class(int lead);
+    return (lead == 0) ? 0 : (lead == 63) ? 2 : 1;
+  endfunction
 
   function automatic int cos_quarter_ref(int r);
     return int'($floor(131071.0 * $cos(PI / 2.0 * r / 1024.0) + 0.5));
@@ -138,6 +161,7 @@ module tb_mk_calsched;
     drain_end    = 0;
     clear_point  = 0;
     last_strobe  = -1000;
+    error_prev   = 1'b0;
     force_msigma = MSIGMA_RESET;
     force_lead   = LEAD_RESET;
     force_mode   = MODE_RESET;
@@ -218,6 +242,11 @@ module tb_mk_calsched;
       // Entry of this cycle
       now.mask  = '0;
       now.count = 0;
+      now.error = band_error(force_freq);
+      if (edge_cycles.exists(force_freq)) edge_cycles[force_freq]++;
+      if (now.error && !error_prev) error_rises++;
+      if (!now.error && error_prev) error_falls++;
+      error_prev = now.error;
       if (!suppress) begin
         foreach (hits[k]) begin
           now.mask[hits[k]] = 1'b1;
@@ -236,7 +265,11 @@ module tb_mk_calsched;
       source = cycle - lead_force;
       expect_entry.mask = '0;
       expect_entry.count = 0;
+      expect_entry.error = 1'b0;
       if (source >= clear_point && line.exists(source)) expect_entry = line[source];
+      if (expect_entry.error && expect_entry.count > 0) error_slots[lead_class(lead_force)]++;
+      if (expect_entry.count > 0 && expect_entry.error != now.error)
+        error_in_flight[lead_class(lead_force)]++;
       if (line.exists(cycle - 80)) line.delete(cycle - 80);
       reserved_seen += expect_entry.count;
       if (expect_entry.count > 0) reads_by_lead[(lead_force>2)?2 : lead_force]++;
@@ -248,6 +281,16 @@ module tb_mk_calsched;
         fail($sformatf("dac %h, expected %h", cal_dac_word, dac_ref(phase, force_amp)));
       if (lead_draining !== draining)
         fail($sformatf("lead_draining %b, expected %b", lead_draining, draining));
+      if (ref_error !== now.error)
+        fail($sformatf("ref_error %b, expected %b (REF_FREQ %h)", ref_error, now.error, force_freq
+             ));
+      if (sched_ref_error !== expect_entry.error)
+        fail($sformatf(
+             "sched_ref_error %b, expected %b (lead %0d)",
+             sched_ref_error,
+             expect_entry.error,
+             lead_force
+             ));
       if (sched_res_mask !== expect_entry.mask)
         fail($sformatf(
              "res mask %h, expected %h (lead %0d)", sched_res_mask, expect_entry.mask, lead_force));
@@ -337,11 +380,34 @@ module tb_mk_calsched;
       if (reads_by_lead[k] == 0) fail($sformatf("no entry read at lead class %0d", k));
     end
     if (reset_cycles < 6) fail("reset checks not run");
+    foreach (band_edges[k]) begin
+      if (edge_cycles[band_edges[k]] == 0)
+        fail($sformatf("REF_FREQ %h never in force", band_edges[k]));
+    end
+    foreach (error_slots[k]) begin
+      if (error_slots[k] == 0)
+        fail($sformatf("no slot under a reference error at lead class %0d", k));
+    end
+    if (error_in_flight[1] == 0 || error_in_flight[2] == 0)
+      fail("no slot whose error differs from the one in force at a lead above 0");
+    if (error_rises < 4 || error_falls < 4) fail("too few changes of the reference error");
     if (longest_wait != 63)
       fail($sformatf("longest distance back to an instant %0d, expected 63", longest_wait));
   endtask
 
   int sweep_leads[2] = '{0, 5};
+  logic [31:0] band_edges[8] = '{
+      32'h6666_6666,
+      32'h6666_6667,
+      32'h9999_9999,
+      32'h9999_999A,
+      32'h6666_6667,
+      32'h7D00_0000,
+      32'h8000_0000,
+      32'h9999_999A
+  };
+  logic [5:0] edge_leads[3] = '{6'd0, 6'd63, 6'd9};
+  int edge_holds[4] = '{1, 3, 90, 20};
   logic [5:0] lead_steps[8] = '{6'd1, 6'd2, 6'd0, 6'd3, 6'd63, 6'd1, 6'd0, 6'd17};
   longint total_cycles;
 
@@ -351,6 +417,7 @@ module tb_mk_calsched;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    foreach (band_edges[k]) edge_cycles[band_edges[k]] = 0;
     errors         = 0;
     min_spacing    = 1000;
     strobes        = 0;
@@ -417,6 +484,26 @@ module tb_mk_calsched;
     cfg_mode = 2'd1;
     step(50);
 
+    // Reference band edges at leads 0, 63 and 9. Each value is held for a few
+    // cycles or for longer than the lead, so that errors change in the line.
+    cfg_mode = 2'd0;
+    foreach (edge_leads[i]) begin
+      cfg_lead = edge_leads[i];
+      step(140);
+      foreach (band_edges[k]) begin
+        cfg_ref_freq = band_edges[k];
+        step(edge_holds[k%4]);
+      end
+      cfg_msigma = 6'd9;
+      foreach (band_edges[k]) begin
+        cfg_ref_freq = band_edges[$size(band_edges)-1-k];
+        step(edge_holds[(k+1)%4]);
+      end
+      cfg_msigma   = 6'd7;
+      cfg_ref_freq = 32'h3400_0000;
+      step(70);
+    end
+
     // Random mix of every input
     repeat (20000) begin
       if ($urandom_range(99) < 3) cfg_msigma = random_msigma();
@@ -457,6 +544,8 @@ module tb_mk_calsched;
              drains, second_drains, jumps, min_spacing);
     $display("entries read at lead 0, 1, 2+: %0d %0d %0d, suppressed off %0d, by drain %0d",
              reads_by_lead[0], reads_by_lead[1], reads_by_lead[2], off_instants, drain_instants);
+    $display("reference error: %0d rises, %0d falls, slots at lead 0, 1-62, 63: %0d %0d %0d",
+             error_rises, error_falls, error_slots[0], error_slots[1], error_slots[2]);
     if (min_spacing < 7) fail("instants closer than 7 samples");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED %0d mismatches", errors);

@@ -21,6 +21,7 @@ module tb_mk_ingest;
   logic [  2:0] sched_slot_valid;
   logic [ 11:0] sched_slot_lane;
   logic [ 95:0] sched_slot_phase;
+  logic         sched_ref_error;
   logic         ovr_clear;
   logic [191:0] m_code_data;
   logic [ 43:0] m_code_tag;
@@ -30,6 +31,7 @@ module tb_mk_ingest;
   logic [ 95:0] res_slot_phase;
   logic [  2:0] res_slot_ovr;
   logic [  2:0] res_slot_ovr_prev;
+  logic         res_ref_error;
   logic         res_blk_valid;
   logic [ 15:0] res_ovr_vec;
   logic [ 15:0] ovr_sticky;
@@ -51,6 +53,7 @@ module tb_mk_ingest;
       .sched_slot_valid (sched_slot_valid),
       .sched_slot_lane  (sched_slot_lane),
       .sched_slot_phase (sched_slot_phase),
+      .sched_ref_error  (sched_ref_error),
       .ovr_clear        (ovr_clear),
       .m_code_data      (m_code_data),
       .m_code_tag       (m_code_tag),
@@ -60,6 +63,7 @@ module tb_mk_ingest;
       .res_slot_phase   (res_slot_phase),
       .res_slot_ovr     (res_slot_ovr),
       .res_slot_ovr_prev(res_slot_ovr_prev),
+      .res_ref_error    (res_ref_error),
       .res_blk_valid    (res_blk_valid),
       .res_ovr_vec      (res_ovr_vec),
       .ovr_sticky       (ovr_sticky)
@@ -84,6 +88,7 @@ module tb_mk_ingest;
     logic [2:0]   slot_valid;
     logic [11:0]  slot_lane;
     logic [95:0]  slot_phase;
+    logic         ref_error;
   } aligned_t;
 
   input_t          inputs        [longint];
@@ -95,6 +100,7 @@ module tb_mk_ingest;
   longint          slots_checked;
   longint          lane0_after15;
   longint          ovr_prev_seen;
+  longint          error_slots;
 
   task automatic fail(string what);
     errors++;
@@ -128,6 +134,7 @@ module tb_mk_ingest;
     a.slot_valid = sched_slot_valid;
     a.slot_lane = sched_slot_lane;
     a.slot_phase = sched_slot_phase;
+    a.ref_error = sched_ref_error;
     return a;
   endfunction
 
@@ -146,7 +153,8 @@ module tb_mk_ingest;
       aligned[cycle] = align(cycle);
 
       if (cycle < 2) begin
-        if (m_code_tag !== '0 || res_slot_valid !== '0 || res_blk_valid !== 1'b0 || res_ovr_vec !== '0)
+        if (m_code_tag !== '0 || res_slot_valid !== '0 || res_blk_valid !== 1'b0 ||
+            res_ovr_vec !== '0 || res_ref_error !== 1'b0)
           fail("outputs not idle after reset");
       end else begin
         e = aligned[cycle-2];
@@ -158,6 +166,8 @@ module tb_mk_ingest;
         if (res_blk_valid !== e.valid) fail("block valid");
         if (res_ovr_vec !== e.ovr) fail("over-range vector");
         if (res_slot_valid !== e.slot_valid) fail("slot valid");
+        if (res_ref_error !== e.ref_error) fail("reference error");
+        if (e.ref_error && e.slot_valid != 3'b000) error_slots++;
         if (e.valid) valid_blocks++;
         for (int s = 0; s < 3; s++) begin
           if (e.slot_valid[s]) begin
@@ -221,6 +231,7 @@ module tb_mk_ingest;
     sched_slot_valid = '0;
     sched_slot_lane  = 12'($urandom());
     sched_slot_phase = {3{$urandom()}};
+    sched_ref_error  = ($urandom_range(3) == 0);
     foreach (lanes[i]) begin
       sched_res_mask[lanes[i]] = 1'b1;
       sched_slot_valid[i] = 1'b1;
@@ -237,6 +248,7 @@ module tb_mk_ingest;
     slots_checked = 0;
     lane0_after15 = 0;
     ovr_prev_seen = 0;
+    error_slots = 0;
     valid_gap_pct = 0;
     ovr_pct = 5;
     cfg_lane_delay = '0;
@@ -269,6 +281,7 @@ module tb_mk_ingest;
     $display("valid blocks %0d, slots checked %0d, lane 0 after lane 15 %0d, ovr_prev set %0d",
              valid_blocks, slots_checked, lane0_after15, ovr_prev_seen);
     if (lane0_after15 == 0 || ovr_prev_seen == 0) fail("lane 15 then lane 0 case not exercised");
+    if (error_slots == 0) fail("no block with slots under a reference error");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED %0d mismatches", errors);
     $finish;

@@ -110,6 +110,7 @@ module tb_mk_nlms;
       .res_slot_lane     (res_slot_lane),
       .res_slot_ovr      (res_slot_ovr),
       .res_slot_ovr_prev (res_slot_ovr_prev),
+      .res_ref_error     (1'b0),
       .res_blk_valid     (res_blk_valid),
       .res_ovr_vec       (res_ovr_vec),
       .nl_test           (nl_test),

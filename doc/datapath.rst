@@ -162,8 +162,8 @@ over-range bit of the lane before it (lane 15 of the previous aligned block for
 lane 0), the block valid bit and the reference error bit (``res_ref_error``),
 which is ``sched_ref_error`` of the cycle that brought the block's reserved
 mask. The aligned over-range vector and block valid bit are exported every
-cycle for the guard's history. The export is aligned
-with the code output, ``LAT_INGEST`` cycles after the port.
+cycle for the guard's history. The export is aligned with the code output,
+``LAT_INGEST`` cycles after the port.
 
 Sticky over-range status sets for every over-range bit of a valid aligned
 block as the block leaves mk_ingest, so it reads 1 from three cycles after the
@@ -220,11 +220,10 @@ therefore reaches the slots exactly with the first block injected under the
 new settings, and entries already in the line keep the error of their own
 cycle. A cleared or not yet filled entry has no valid slot, and its error bit
 is 0. The line is a 64-word RAM of 128-bit entries (section 4.7), written
-every clock. Lead 0
-takes the entry being formed and lead 1 the entry register. For a longer lead
-the entry is read from the RAM one clock before its use, at an address other
-than the one being written, and its slot lanes and phases are undefined while
-its slots are not valid.
+every clock. Lead 0 takes the entry being formed and lead 1 the entry
+register. For a longer lead the entry is read from the RAM one clock before
+its use, at an address other than the one being written, and its slot lanes
+and phases are undefined while its slots are not valid.
 
 Lead change. The lead in force is sampled from ``LEAD`` only while no change
 is draining. When it changes from ``L_old`` to ``L_new`` in cycle ``c``,

@@ -1161,19 +1161,18 @@ configuration error.
      - ``REF_FREQ <= 0x6666_6666`` or ``REF_FREQ >= 0x9999_999A``
        (``|F| <= 0.4`` turn, 0.8 of Nyquist)
 
-mk_calsched evaluates the rules on the settings in force for every inject
-cycle ``c`` (Datapath and Unit Contract, section 4.2) and forms the error
-``err(c)``, which is 1 when any rule is broken. ``err(c)`` travels with the
-entry of cycle ``c`` through the lead delay line, so every slot of the block
-that the entry reaches carries it as ``res_ref_error`` in its ``T0``. mk_guard
-drops such a slot (section 7.1). Nothing else in the estimator changes. A
-change of ``REF_FREQ`` starts a pass (section 3.2) and is a reference change
-for acquisition (section 7.5) whether the new value is legal or not. The
-watchdog window of section 7.6 runs on the clock and is not held, and a
-dropped slot adds nothing to the levels it compares. While the error lasts the
-estimator state therefore moves only by a load, and auto commits keep writing
-the banks with the same parameters. The ports and registers that report the error are given in
-the Interface Specification, section 3.4.
+mk_calsched checks the rules on the settings in force for every inject cycle,
+and the error of that cycle travels with its reserved mask to the slots of the
+block, which carry it as ``res_ref_error`` (Datapath and Unit Contract,
+sections 4.1 and 4.2). mk_guard drops these slots (section 7.1). Nothing else
+in the estimator changes. A change of ``REF_FREQ`` starts a pass (section 3.2)
+and is a reference change for acquisition (section 7.5) whether the new value
+is legal or not. The watchdog window of section 7.6 runs on the clock and is
+not held, and a dropped slot adds nothing to the levels it compares. While the
+error lasts the estimator state therefore moves only by a load, and auto
+commits keep writing the banks with the same parameters. The ports and
+registers that report the error are given in the Interface Specification,
+section 3.4.
 
 11. Implementation Results
 ==========================

@@ -32,8 +32,9 @@ and the flow targets ASAP7 with the OpenROAD flow scripts.
   and calibration-DAC word with a programmable lead of 0 to 63 clocks, NCO
   reference with phase and amplitude trims.
 - NLMS or LMS estimation of offset, gain and phi for every sub-ADC, closing
-  its update loop in seven clocks, with subfilter responses accurate at any
-  reference frequency and parameter clamping.
+  its update loop in seven clocks, with parameter clamping. A reference
+  frequency outside the design band of the subfilters is a configuration
+  error that stops updates and raises a status bit and an interrupt.
 - Guard: over-range and invalid-block rejection, a residual outlier test
   against the running mean, an acquisition state after reset and mode
   changes, an out-of-band power monitor that flags without gating, and a

@@ -190,8 +190,8 @@ but it updates nothing. It makes no estimator update, moves no guard state,
 and is counted in no counter. It raises neither the reject flag of ``TUSER``
 nor ``IRQ_STATUS`` bit 1, even when its block is invalid or over-range is
 near it. Injection, ``cal_dac_word``, compensation and the commits of every
-mode go on unchanged. Because the estimator state does not move, auto commits
-write the banks with the parameters they already hold. A ``REF_FREQ`` change
+mode go on unchanged. The estimator state does not move, so every auto commit
+under the error writes the same parameters. A ``REF_FREQ`` change
 starts acquisition and holds the estimator for its pass whether the new value
 is legal or not (Estimator specification, sections 3.2 and 7.5).
 

@@ -188,14 +188,35 @@ are reported without failing it. The open items are listed in the table.
        section 11). ``top.bandwidth`` reads 58.29 dB in auto mode and 59.85 dB
        with the plant's parameters (``make test T=top.bandwidth``). A smaller
        ``MU`` after acquisition was not tried.
-   * - The estimator does not converge with a reference near Nyquist
-     - In ``top.branch_ref_sat`` (``REF_FREQ`` 0x7D00_0000, timing model) phi
-       ends at its clamp on 10 of 16 sub-ADCs, and the phi mean-square error
-       is 2.9e-3 after 2,400 clocks, with the RTL equal to the model. ``|G_1|``
-       of ``VDF_T_C1`` is 0.84 there against about 3.07 for an exact
-       derivative. Merak-TIADC Estimator, section 10, allows any
-       ``REF_FREQ``, which holds only for the response accuracy of section
-       3.3.
+   * - ``top.branch_ref_sat`` expects updates from a reference near Nyquist
+     - A ``REF_FREQ`` outside the design band of the subfilters is now a
+       reference configuration error (Merak-TIADC Interface Specification,
+       section 3.4, and Merak-TIADC Estimator, section 10.2), because the
+       responses do not follow the mismatch there and phi ran to its clamp on
+       10 of 16 sub-ADCs at 0x7D00_0000. Its slots update nothing. The test
+       still counts an update for every slot after the pass hold, and the
+       bit-accurate model does not yet drop the slots, so the run fails until
+       both follow the specification. The ``mk_calsched`` unit test checks
+       both band edges on each side, changes in mid-stream and the error
+       through the lead delay line at leads 0, 9 and 63. The bound checkers
+       of mk_calsched and mk_guard assert the error in the line and that no
+       slot under it is accepted, counted or flagged.
+   * - ``mk_guard`` misses setup after the reference error change
+     - ``make synth-unit UNIT=mk_guard`` on the present RTL gives 63,045
+       cells and -46.4 ps of setup slack at the slow corner (2,337 failing
+       endpoints), and +36.7 ps of hold at the fast corner. The worst paths
+       run from ``cfg_wdog_mult`` through the divergence decision of the
+       watchdog into its candidate copy and floor, which the change does not
+       touch. The same command on the RTL before the change gives 63,652
+       cells and +35.8 ps, as in Merak-TIADC Build and Check Flow, section
+       6.5, so the mapping of the unchanged path moved with the netlist. The
+       path is not yet fixed in the RTL.
+   * - The phase step rule of the reference is not checked
+     - Merak-TIADC Estimator, section 10.1, requires the step ``16*Msigma*F``
+       of one sub-ADC to stay away from 0 and half a turn. Only the band rule
+       of section 10.2 is checked, so a ``REF_FREQ`` in the band with such a
+       step (0, for example) updates with a regressor that has lost rank and
+       raises no error.
    * - The top-level Msigma sweep covers two of its four change pairs at
        every residue
      - ``top.msigma_sweep`` runs 9 to 7 and 63 to 7 at every residue, and 7

@@ -38,7 +38,8 @@ module mk_axis_out (
   // State
   // ---------------------------------------------------------------------------
   // Beats leave in the order: offered register, second register, the RAM
-  // read in flight, the RAM, the arriving beat.
+  // read in flight, the RAM, the arriving beat. The newest beat of the RAM
+  // sits in the write register until the clock after it was accepted.
   reg                     offer_valid_reg;
   reg  [      BEAT_W-1:0] offer_beat_reg;
   reg                     second_valid_reg;
@@ -49,6 +50,9 @@ module mk_axis_out (
   reg  [FIFO_LEVEL_W-1:0] ram_count_reg;
   reg  [FIFO_LEVEL_W-1:0] level_reg;
   reg                     overflow_flag_reg;
+  reg                     write_valid_reg;
+  reg  [  RAM_ADDR_W-1:0] write_addr_reg;
+  reg  [      BEAT_W-1:0] write_beat_reg;
 
   wire [      BEAT_W-1:0] ram_beat;
 
@@ -93,7 +97,16 @@ module mk_axis_out (
   wire in_to_regs = write_in && ram_empty && (kept < 2'd2);
   wire in_to_ram = write_in && !in_to_regs;
   wire [1:0] regs_after = kept + {1'b0, in_to_regs};
-  wire issue_read = !ram_empty && (regs_after < 2'd2);
+  wire take_head = !ram_empty && (regs_after < 2'd2);
+
+  // The RAM head written in the last clock is still on its way into the
+  // macro, and a read of that word returns nothing defined, so it is taken
+  // from the write register instead.
+  wire head_in_write = write_valid_reg && (head_reg == write_addr_reg);
+  wire forward = take_head && head_in_write;
+  wire issue_read = take_head && !head_in_write;
+  wire fill = in_to_regs || forward;
+  wire [BEAT_W-1:0] fill_beat = forward ? write_beat_reg : in_beat;
 
   reg offer_valid_next;
   reg [BEAT_W-1:0] offer_beat_next;
@@ -111,26 +124,26 @@ module mk_axis_out (
       end else if (keep_read) begin
         second_valid_next = 1'b1;
         second_beat_next  = ram_beat;
-      end else if (in_to_regs) begin
+      end else if (fill) begin
         second_valid_next = 1'b1;
-        second_beat_next  = in_beat;
+        second_beat_next  = fill_beat;
       end
     end else if (keep_second) begin
       // A read is issued only when at most one register stays full, so none
       // is in flight while the second register holds a beat.
       offer_beat_next = second_beat_reg;
-      if (in_to_regs) begin
+      if (fill) begin
         second_valid_next = 1'b1;
-        second_beat_next  = in_beat;
+        second_beat_next  = fill_beat;
       end
     end else if (keep_read) begin
       offer_beat_next = ram_beat;
-      if (in_to_regs) begin
+      if (fill) begin
         second_valid_next = 1'b1;
-        second_beat_next  = in_beat;
+        second_beat_next  = fill_beat;
       end
-    end else if (in_to_regs) begin
-      offer_beat_next = in_beat;
+    end else if (fill) begin
+      offer_beat_next = fill_beat;
     end else begin
       offer_valid_next = 1'b0;
     end
@@ -164,24 +177,26 @@ module mk_axis_out (
       ram_count_reg     <= {FIFO_LEVEL_W{1'b0}};
       level_reg         <= {FIFO_LEVEL_W{1'b0}};
       overflow_flag_reg <= 1'b0;
+      write_valid_reg   <= 1'b0;
     end else begin
       offer_valid_reg  <= offer_valid_next;
       second_valid_reg <= second_valid_next;
       read_flight_reg  <= issue_read;
       level_reg        <= level_kept + {{(FIFO_LEVEL_W - 1) {1'b0}}, write_in};
+      write_valid_reg  <= in_to_ram;
 
       if (discard) begin
         head_reg      <= tail_reg;
         ram_count_reg <= {FIFO_LEVEL_W{1'b0}};
       end else begin
-        if (issue_read) begin
+        if (take_head) begin
           head_reg <= head_reg + 1'b1;
         end
         if (in_to_ram) begin
           tail_reg <= tail_reg + 1'b1;
         end
         ram_count_reg <= ram_count_reg + {{(FIFO_LEVEL_W - 1) {1'b0}}, in_to_ram}
-                                       - {{(FIFO_LEVEL_W - 1) {1'b0}}, issue_read};
+                                       - {{(FIFO_LEVEL_W - 1) {1'b0}}, take_head};
       end
 
       if (write_in) begin
@@ -192,13 +207,24 @@ module mk_axis_out (
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // RAM write register
+  // ---------------------------------------------------------------------------
+  // Every macro write pin is driven from a flop of this unit, because the
+  // ports arrive too early for the 50 ps hold of the macro once the clock
+  // tree delays its clock pins. A dead word may be written after a discard.
+  always @(posedge clk) begin
+    write_addr_reg <= tail_reg;
+    write_beat_reg <= in_beat;
+  end
+
   mk_ram_1r1w #(
       .WIDTH(BEAT_W)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (in_to_ram),
-      .wr_addr(tail_reg),
-      .wr_data(in_beat),
+      .wr_en  (write_valid_reg),
+      .wr_addr(write_addr_reg),
+      .wr_data(write_beat_reg),
       .rd_en  (issue_read),
       .rd_addr(head_reg),
       .rd_data(ram_beat)

@@ -194,6 +194,11 @@ module mk_axis_out_props (
       p_order_pos : assert (!(first_held && second_held) || first_pos_reg < second_pos_reg);
       p_first_inside : assert (!first_held || first_pos_reg < model_level_reg);
       p_second_inside : assert (!second_held || second_pos_reg < model_level_reg);
+
+      // No macro read of the word being written, whose data is undefined
+      p_no_collision :
+      assert (!(u_dut.issue_read && u_dut.write_valid_reg &&
+                u_dut.head_reg == u_dut.write_addr_reg));
     end
   end
 
@@ -207,6 +212,7 @@ module mk_axis_out_props (
       c_kept_over_discard :
       cover (first_held && first_pos_reg == 7'd0 && !pop && cmd_discard && model_level_reg > 7'd2);
       c_dropped : cover (first_state_reg == TRACK_DROPPED && second_held);
+      c_forward : cover (u_dut.forward && first_held && first_pos_reg == 7'd2);
     end
   end
 
@@ -240,6 +246,7 @@ module mk_axis_out_props (
     if (pos == 7'd0) return u_dut.offer_valid_reg && u_dut.offer_beat_reg == beat;
     if (pos == 7'd1 && u_dut.second_valid_reg) return u_dut.second_beat_reg == beat;
     if (pos < regs_held) return u_dut.ram_beat == beat;
+    if (u_dut.write_valid_reg && addr == u_dut.write_addr_reg) return u_dut.write_beat_reg == beat;
     return ram_word(addr) == beat;
   endfunction
 
@@ -250,6 +257,10 @@ module mk_axis_out_props (
       h_ram_span : assert (ram_span == u_dut.ram_count_reg[5:0]);
       h_offer_first : assert (u_dut.offer_valid_reg || regs_held == 7'd0);
       h_flight_room : assert (!u_dut.read_flight_reg || !u_dut.second_valid_reg);
+      h_ram_behind : assert (u_dut.ram_count_reg == 7'd0 || regs_held == 7'd2);
+      h_write_tail :
+      assert (!u_dut.write_valid_reg || u_dut.write_addr_reg + 6'd1 == u_dut.tail_reg);
+      h_write_live : assert (!u_dut.write_valid_reg || u_dut.ram_count_reg != 7'd0);
       h_flag : assert (u_dut.overflow_flag_reg == model_flag_reg);
       h_first_where : assert (!first_held || beat_at(first_pos_reg, first_beat_reg));
       h_second_where : assert (!second_held || beat_at(second_pos_reg, second_beat_reg));

@@ -16,6 +16,10 @@ module mk_axis_out_sva (
     input logic         read_flight_reg,
     input logic         in_to_ram,
     input logic         issue_read,
+    input logic         take_head,
+    input logic         forward,
+    input logic         write_valid_reg,
+    input logic [  5:0] write_addr_reg,
     input logic         write_in,
     input logic         pop,
     input logic         discard,
@@ -62,8 +66,8 @@ module mk_axis_out_sva (
   else $error("beats held but none offered");
 
   a_no_read_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_read |-> ram_count_reg != 0)
-  else $error("RAM read while empty");
+  assert property (@(posedge clk) disable iff (!rst_n) take_head |-> ram_count_reg != 0)
+  else $error("RAM head taken while empty");
 
   a_no_write_full :
   assert property (@(posedge clk) disable iff (!rst_n) in_to_ram |-> ram_count_reg < RAM_DEPTH)
@@ -78,10 +82,27 @@ module mk_axis_out_sva (
   assert property (@(posedge clk) disable iff (!rst_n) read_flight_reg |-> !second_valid_reg)
   else $error("RAM read lands while the second register is full");
 
+  // ---------------------------------------------------------------------------
+  // Registered RAM write
+  // ---------------------------------------------------------------------------
+  a_write_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) in_to_ram |=> write_valid_reg)
+  else $error("beat taken into the RAM but not written");
+
+  a_write_at_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid_reg |-> write_addr_reg + 6'd1 == tail_reg)
+  else $error("RAM write address is not the word behind the tail");
+
   // The macro returns nothing defined for a read of the word being written.
   a_no_read_of_write :
-  assert property (@(posedge clk) disable iff (!rst_n) in_to_ram && issue_read |-> head_reg != tail_reg)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_read && write_valid_reg |-> head_reg != write_addr_reg)
   else $error("RAM read of the word being written");
+
+  a_forward_last :
+  assert property (@(posedge clk) disable iff (!rst_n) forward |-> ram_count_reg == 7'd1)
+  else $error("beat forwarded from the write register with older beats in the RAM");
 
 endmodule
 

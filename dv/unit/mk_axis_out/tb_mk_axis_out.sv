@@ -56,6 +56,7 @@ module tb_mk_axis_out;
   longint overflow_events;
   longint flagged_beats;
   longint held_cycles;
+  longint forwarded;
   int     phase_hold;
 
   function automatic beat_t make_beat(logic [DATA_W-1:0] data, logic [TAG_W-1:0] tag, logic flag);
@@ -124,6 +125,7 @@ module tb_mk_axis_out;
         beats_in++;
       end
       if (held.size() > 1) held_cycles++;
+      if (dut.forward) forwarded++;
     end
   end
 
@@ -165,11 +167,13 @@ module tb_mk_axis_out;
   initial begin
     int seed;
     longint prev_dropped;
+    longint prev_forwarded;
     longint prev_flagged;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
     cycle = 0;
+    forwarded = 0;
     valid_pct = 100;
     s_out_data = '0;
     s_out_tag = '0;
@@ -243,6 +247,31 @@ module tb_mk_axis_out;
     drive_cycle(1'b1, 1'b1);
     check_fixed_latency("drain");
 
+    // Read-after-write at one entry. With three beats held and one in and one
+    // out every clock, each beat is read the clock after it is written; with
+    // four, the clock after it reaches the macro.
+    for (int backlog = 3; backlog <= 5; backlog++) begin
+      prev_forwarded = forwarded;
+      valid_pct = 100;
+      drive_cycle(1'b1, 1'b1);
+      check_fixed_latency($sformatf("before backlog %0d", backlog));
+      hold_low(backlog - 1);
+      run_random(40, 100);
+      if (held.size() != backlog)
+        fail($sformatf("steady flow at backlog %0d left level %0d", backlog, held.size()));
+      if (backlog == 3 && forwarded < prev_forwarded + 40)
+        fail($sformatf("backlog 3 forwarded %0d beats of 40", forwarded - prev_forwarded));
+      if (backlog > 3 && forwarded != prev_forwarded)
+        fail($sformatf("backlog %0d took beats from the write register", backlog));
+    end
+
+    // Stop and go near one RAM entry, with gaps in the input
+    prev_forwarded = forwarded;
+    drive_cycle(1'b1, 1'b1);
+    valid_pct = 50;
+    run_random(4000, 55);
+    if (forwarded == prev_forwarded) fail("no beat taken from the write register in stop and go");
+
     // Random mix with holds and discards
     repeat (300) begin
       int pick;
@@ -269,6 +298,7 @@ module tb_mk_axis_out;
     $display(
         "beats in %0d, out %0d, dropped %0d, overflows %0d, flagged %0d, cycles with backlog %0d",
         beats_in, beats_out, beats_dropped, overflow_events, flagged_beats, held_cycles);
+    $display("beats taken from the RAM write register %0d", forwarded);
     if (overflow_events == 0 || flagged_beats == 0) fail("overflow path not exercised");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED %0d mismatches", errors);

@@ -213,9 +213,14 @@ module mk_axis_out (
   // Every macro write pin is driven from a flop of this unit, because the
   // ports arrive too early for the 50 ps hold of the macro once the clock
   // tree delays its clock pins. A dead word may be written after a discard.
+  // Keep the load enable, because its multiplexer delays the port-to-flop
+  // path, and without it the hold repair of the clock tree step runs out of
+  // buffers.
   always @(posedge clk) begin
-    write_addr_reg <= tail_reg;
-    write_beat_reg <= in_beat;
+    if (in_to_ram) begin
+      write_addr_reg <= tail_reg;
+      write_beat_reg <= in_beat;
+    end
   end
 
   mk_ram_1r1w #(

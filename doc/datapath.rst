@@ -345,7 +345,36 @@ The FIFO keeps its oldest beats in two output registers, the offered beat and
 the one behind it, and the rest in a 64-word RAM. A RAM read is issued only
 when at most one register stays full, and its data is loaded into a register
 in the next clock, so a beat that arrives at an empty FIFO goes straight to the
-offered register and the read latency of the RAM never reaches the port.
+offered register and the read latency of the RAM never reaches the port. The
+storage is listed in the following table, oldest beat first.
+
+.. list-table:: FIFO storage
+   :header-rows: 1
+
+   * - Storage
+     - Contents
+   * - offered register
+     - the beat on ``m_axis_tdata`` and ``m_axis_tuser``
+   * - second register
+     - the next beat, empty while a RAM read is in flight
+   * - RAM read in flight
+     - the next beat, read in the previous clock
+   * - RAM
+     - the remaining beats, up to 62
+   * - write register
+     - a copy of the newest RAM beat with its address, in the clock after it
+       arrived
+
+Every write pin of the RAM is driven by a register of the unit. A beat bound
+for the RAM is taken into the write register, which writes it into the macros
+in the next clock. In that clock the beat already counts as the newest RAM
+word, but a read of its word would return nothing defined. When that beat is
+also the oldest in the RAM and a register has room, it is loaded from the
+write register into the second register, and no read is issued. This happens
+only with exactly one beat in the RAM, as at a steady level of three with a
+beat in and a beat out every clock. The write register adds no clock to any
+beat, so the order, the fill level, the discards and the latency of section 7
+are those of a RAM written directly.
 
 4.7 RAMs
 --------

@@ -978,6 +978,67 @@ instances). A run between the two, with the clock pins of two macros facing
 each other across one channel, stopped in detailed routing with no path
 (``DRT-0255``), which gave the channel rule of section 7.1.
 
+After the two attempts, every write pin of the FIFO RAM was moved onto a write
+register of the unit (Merak-TIADC Datapath and Unit Contract, section 4.6).
+The write register of the first form was loaded every clock, and the present
+form loads it only for a RAM write. Each form was checked by the flow up to
+and including the clock tree step with the config and variables of ``make
+pnr-unit RUN=mk_axis_out`` and ``NUM_CORES=2``, without routing. The table
+gives the worst hold before the repair of that step, the buffers it inserted
+and its outcome. Hold at the slow corner is checked as well, because the
+repair works on both corners.
+
+.. list-table:: Hold after the clock tree step, mk_axis_out with a write register
+   :header-rows: 1
+
+   * - Write register
+     - Worst hold before repair, BC
+     - Worst hold before repair, WC
+     - Hold buffers
+     - Outcome
+   * - loaded every clock (commit ``7bc9597``)
+     - -35.5 ps
+     - -101.9 ps
+     - 1,073
+     - buffer limit at -49.6 ps (WC), 59 macro write-data pins at down to
+       -15.3 ps (BC)
+   * - loaded for a RAM write only
+     - -46.0 ps
+     - -76.0 ps
+     - 1,074
+     - repaired, see below
+
+In both forms the worst pins are the data inputs of the write register, fed
+from ``s_out_data`` and ``s_out_tag``. The ports keep their minimum input delay
+of 93.75 ps from the ideal clock edge, while the clock reaches the registers
+120 to 147 ps after it at the fast corner and up to 222 ps at the slow corner,
+so every port-to-flop path needs delay. Loaded every clock, the write register
+has no gate in front of its data inputs, and the repair runs out of buffers on
+them. The load enable puts a multiplexer in front, which takes the worst of
+these pins from -101.9 to -76.0 ps at the slow corner. The macro clock pins
+are reached about 50 ps after the write register (171 ps against 120 ps at
+the fast corner), so the paths from the write register to the macros need
+repair at the fast corner as well.
+
+After the repair of the present form, hold at the fast corner is met at every
+endpoint. The worst slack is +0.1 ps at the macro write-data pins, +0.3 ps at
+the write-address pins and +7.5 ps at the write enables. At the slow corner,
+after the detailed placement that follows the repair, 27 register inputs fed
+from the ports remain at down to -6.1 ps, while every macro pin has at least
++60.5 ps. The repair used 1,074 buffers of the resizer's allowance of about
+1,270 (20 % of the instances), so the repair after routing has little room.
+
+These figures come from OpenSTA in OpenROAD with placement parasitics, before
+the repair on the snapshot that the flow writes with ``CTS_SNAPSHOTS=1`` and
+after it on the database of the clock tree step. For the first form, the
+repair was replayed on its snapshot and stopped at the same 1,073 buffers.
+``make synth-unit UNIT=mk_axis_out`` on the present RTL gives 5,195 cells,
++399.4 ps of setup slack at the slow corner and -1.4 ps of hold at the fast
+corner at 294 endpoints, the worst at a macro write-data pin, because with
+ideal clocks a flop that drives a macro pin directly is 1 to 2 ps short of the
+50 ps hold. The full
+layout of the present RTL has not been run.
+
 7.5 Not Laid Out
 ----------------
 
@@ -1034,7 +1095,8 @@ in the session is not counted as an attempt.
    * - ``mk_axis_out``
      - 2,949
      - both attempts stopped in the clock tree step at the hold of the macro
-       write-data pins (section 7.4)
+       write-data pins (section 7.4). The RTL has changed since, and the
+       layout is to be run again.
    * - glue of ``mk_top``
      - 0
      - instances and wires only, so there is nothing to place

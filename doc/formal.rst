@@ -83,6 +83,13 @@ per run.
      - 4
      - pass
      - ``formal``
+   * - No RAM read of the word that the write register is writing
+       (``p_no_collision``)
+     - mk_axis_out
+     - prove
+     - 4
+     - pass
+     - ``formal``
    * - Two strobed instants are at least 7 samples apart, across blocks and
        across any sequence of ``MSIGMA``, ``LEAD`` and mode writes
        (``p_spacing``)
@@ -168,7 +175,8 @@ per run.
 
 Every proof also has a cover run that reaches the interesting events, so that
 no property holds vacuously: two tracked beats leaving in order, a tracked
-beat kept over a discard and one dropped (depth 8), three strobes in a block,
+beat kept over a discard and one dropped, a tracked beat taken from the RAM
+write register (depth 8), three strobes in a block,
 an arrival during a drain and a drain restarted at its end (depth 12), a busy
 skip, a write-back and a cancelled update (depth 16), a derived-term write and
 a served request (depth 66).
@@ -241,3 +249,6 @@ induction undecided fails the target. Each task is stopped after 1,800 s of
 wall clock (``FORMAL_LIMIT`` of ``dv/formal/run_formal.sh``) and then fails.
 On a shared machine the whole set took
 3 min 25 s in ``make formal``, and the longest proof (mk_calsched) 122 s.
+With the RAM write register, the mk_axis_out proof took 1,117 s of wall clock
+and 246 s of processor time when run alone through
+``dv/formal/run_formal.sh`` on a machine at a load average near 50.

@@ -91,25 +91,32 @@ are reported without failing it. The open items are listed in the table.
        about -40 dBFS in the RTL and the model alike. Only target 1 checks
        the spur limit, and target 3 checks SNDR only, as the requirements
        state.
-   * - Hold at the ``mk_axis_out`` macro write-data pins is not met in
-       layout
-     - The write data of the FIFO RAM comes straight from ``s_out_data`` and
-       ``s_out_tag``, whose minimum input delay (93.75 ps) is counted from
-       the ideal clock edge, while the macro clock pins arrive with the
-       register tree at 91 to 146 ps (fast corner) and the macro needs 50 ps
-       of hold. After the clock tree step, hold is -82.2 ps at the fast corner
-       and -123.1 ps at the slow corner over 293 pins, and the repair stops
-       at the buffer limit after 866 buffers at -20.9 ps (``make pnr-unit
-       RUN=mk_axis_out``, second attempt, Merak-TIADC Build and Check Flow,
-       section 7.4). Meeting hold needs a change outside the layout settings,
-       such as a minimum input delay that includes the clock latency of the
-       driving unit, or write data taken from a register of the unit.
+   * - ``mk_axis_out`` is to be laid out again after its RAM write change
+     - Two layout attempts missed hold at the macro write-data pins, because
+       the FIFO RAM took its write data straight from ``s_out_data`` and
+       ``s_out_tag``. The second stopped at the buffer limit at -20.9 ps
+       (``make pnr-unit RUN=mk_axis_out``, Merak-TIADC Build and Check Flow,
+       section 7.4). Every write pin of the RAM is now driven by a write
+       register of the unit, with forwarding for a beat read in the clock
+       after it was written (Merak-TIADC Datapath and Unit Contract, section
+       4.6). A flow run up to the clock tree step meets hold at the fast
+       corner after repair (+0.1 ps at the macro write-data pins), but leaves
+       27 register inputs fed from the ports at down to -6.1 ps at the slow
+       corner and uses 1,074 of about 1,270 allowed hold buffers. These
+       inputs, like those of every unit, have a minimum input delay of
+       93.75 ps from the ideal clock edge against a clock that arrives
+       120 ps or more later. The full layout has not been run on this RTL.
+       ``make synth-unit`` gives -1.4 ps of hold at the macro write pins with
+       ideal clocks, and the synthesis table and the gate-level results of
+       the Build and Check Flow (sections 6.5 and 11.4) are of the earlier
+       RTL.
    * - Layout covers part of the design
      - Six runs meet every layout check (Merak-TIADC Build and Check Flow,
        section 7.4): ``mk_ingest``, ``mk_ogcorr`` and ``mk_calsched`` whole,
        and ``mk_guard_resid``, ``mk_pbank_div`` and ``mk_gsi_agsi`` at one
        slot (8.9 % of ``mk_guard``, 9.0 % of ``mk_pbank``, 0.6 % of the
-       stage). ``mk_axis_out`` misses hold after two attempts (item above).
+       stage). ``mk_axis_out`` missed hold in two attempts on its earlier
+       RTL and is to be laid out again (item above).
        ``mk_regs`` and ``mk_guard_wdog`` (second attempts) did not finish in
        the session, and ``mk_cos_lookup`` did not route in time.
        ``mk_bweq_lane``, ``mk_nlms_loop``, ``mk_nlms_norm`` and

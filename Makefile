@@ -37,6 +37,14 @@ TOP_LIST     := rtl/mk_top.f
 STAGE_LIST   := rtl/mk_gsi_stage.f
 WAIVERS      := rtl/lint_waivers.vlt
 
+# Compiler cache of the testbench builds. The mutant copies and the gate
+# runs share it, so a build of the same C++ is compiled only once.
+CCACHE       ?= $(shell command -v ccache 2> /dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE   := $(CCACHE)
+export CCACHE_DIR := $(abspath $(BUILD)/ccache)
+endif
+
 # -----------------------------------------------------------------------------
 # Source sets, found at run time
 # -----------------------------------------------------------------------------
@@ -88,13 +96,15 @@ endef
 
 all: ci
 
-# The checks of ci run side by side, half as many as there are cores, and
-# coverage runs last because it takes the runs of test.
-CI_PARALLEL ?= $(shell n=$$(nproc 2> /dev/null || echo 2); echo $$(( n > 9 ? 5 : (n + 1) / 2 )))
+# The checks of ci run side by side, half as many as there are cores but at
+# least two, and coverage runs last because it takes the runs of test. On two
+# cores test runs beside lint, elab and formal, which use one thread, and then
+# beside mutants.
+CI_PARALLEL ?= $(shell n=$$(nproc 2> /dev/null || echo 2); echo $$(( n > 9 ? 5 : n > 3 ? (n + 1) / 2 : 2 )))
 
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -O -j $(CI_PARALLEL) lint test elab formal mutants || status=1; \
+	$(MAKE) --no-print-directory -k -O -j $(CI_PARALLEL) test lint elab formal mutants || status=1; \
 	$(MAKE) --no-print-directory coverage || status=1; \
 	exit $$status
 

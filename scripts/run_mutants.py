@@ -65,6 +65,18 @@ def run_tests(tree, tests, seed, timeout, jobs):
     return outcomes
 
 
+def build_seconds(tree):
+    """Build times of the testbenches in a runner log, by group."""
+    seconds = {}
+    log = tree / "run.log"
+    if log.is_file():
+        for line in log.read_text(errors="replace").splitlines():
+            fields = line.split()
+            if len(fields) >= 4 and fields[0] == "BUILD" and fields[3] == "s":
+                seconds[fields[1]] = float(fields[2])
+    return seconds
+
+
 def run_test(tree, test, seed, timeout):
     """Run one test in a tree; return (status, kind, seconds, log)."""
     return run_tests(tree, [test], seed, timeout, 1)[test]
@@ -112,7 +124,7 @@ def main():
     parser.add_argument("--ids", default="", help="row ids to run, comma separated")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per run, s")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
-                        help="cores in use at once; rows run side by side on two each")
+                        help="cores in use at once, one row on each")
     args = parser.parse_args()
 
     build = ROOT / args.build
@@ -127,14 +139,17 @@ def main():
 
     # Clean-tree run of every named test, all in one runner call
     baseline = {}
+    cost = {}
     tests = sorted({row["test"] for row in rows if row["test"]})
     if tests:
         tree = build / "baseline"
         make_copy(tree)
         outcomes = run_tests(tree, tests, args.seed, args.timeout, args.jobs)
+        builds = build_seconds(tree)
         for test in tests:
             status, kind, seconds, _ = outcomes[test]
             baseline[test] = status
+            cost[test] = seconds + builds.get(test.split(".")[0], 0.0)
             print(f"baseline {test}: {status} {kind} ({seconds:.0f} s)", flush=True)
 
     # One copy per row, several rows side by side
@@ -170,9 +185,12 @@ def main():
         print(f"{row['id']:5} {row['unit']:16} {result:13} {test} {detail}", flush=True)
         return row, result, detail
 
-    # Rows with a proof start first, because the proof is the longest step.
-    order = sorted(rows, key=lambda row: not row["waiver"].startswith("equivalent:"))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+    # Proof rows first, because the proof is the longest step, then the rows
+    # of the longest tests. A row runs on one thread for most of its time, so
+    # one row runs on each core.
+    order = sorted(rows, key=lambda row: (not row["waiver"].startswith("equivalent:"),
+                                          -cost.get(row["test"], 0.0)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         finished = dict(zip([row["id"] for row in order], pool.map(run_row, order)))
     results = [finished[row["id"]] for row in rows]
 

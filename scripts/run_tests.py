@@ -34,6 +34,10 @@ VERILATOR_FLAGS = [
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 TOP_UNINSTRUMENTED = ["rtl/mk_gsi_tap_sum.v", "rtl/mk_cos_table.vh"]
 
+# Builds run --binary in two steps, Verilator with --main --exe and then its
+# make, so that a build holds two cores only while it compiles several files.
+MAKE_JOBS = VERILATOR_FLAGS[VERILATOR_FLAGS.index("-j") + 1]
+
 PASS_MARK = "TEST PASSED"
 FAIL_MARKS = ("TEST FAILED", "%Error")
 
@@ -169,10 +173,10 @@ def read_known_failures():
 # -----------------------------------------------------------------------------
 # Running
 # -----------------------------------------------------------------------------
-def run_command(command, log_path, timeout):
+def run_command(command, log_path, timeout, append=False):
     """Run a command from the repository root; return (exit code or None on timeout, seconds)."""
     start = time.monotonic()
-    with open(log_path, "w") as log:
+    with open(log_path, "a" if append else "w") as log:
         log.write("# " + " ".join(shlex.quote(str(c)) for c in command) + "\n")
         log.flush()
         process = subprocess.Popen([str(c) for c in command], cwd=ROOT, stdin=subprocess.DEVNULL,
@@ -214,12 +218,14 @@ def run_step(group, test, build, timeout):
         test.detail = last_line(test.log)
 
 
-def build_sim(group, build, python, timeout, coverage=False):
+def build_sim(group, build, python, timeout, coverage=False, cores=None):
     """Run the optional generator and build the testbench; return an error text or None."""
+    start = time.monotonic()
     directory = build / group.name
     directory.mkdir(parents=True, exist_ok=True)
     file_list = group.file_list
-    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    flags = [flag for flag in VERILATOR_FLAGS if flag != "--binary"] + ["--main", "--exe"]
+    flags += COVERAGE_FLAGS if coverage else []
     if coverage and group.name == "top" and TOP_UNINSTRUMENTED:
         config = directory / "coverage.vlt"
         config.write_text("`verilator_config\n" + "".join(
@@ -228,27 +234,44 @@ def build_sim(group, build, python, timeout, coverage=False):
         file_list.write_text(f"// {group.tb_file.name} and its sources, coverage off in "
                              f"{len(TOP_UNINSTRUMENTED)} files\n"
                              f"-f {group.file_list.relative_to(ROOT)}\n{config.resolve()}\n")
+    log = directory / "build.log"
+    held = cores.take(1) if cores else 0
+    try:
+        generator = group.directory / "gen.py"
+        if generator.is_file():
+            code, _ = run_command([python, generator, directory.resolve()],
+                                  directory / "gen.log", timeout)
+            if code != 0:
+                return f"gen.py failed, see {rel(directory / 'gen.log')}"
 
-    generator = group.directory / "gen.py"
-    if generator.is_file():
-        code, _ = run_command([python, generator, directory.resolve()],
-                              directory / "gen.log", timeout)
-        if code != 0:
-            return f"gen.py failed, see {rel(directory / 'gen.log')}"
+        # Verilator
+        command = ["verilator"] + flags + [
+            "--top-module", group.top,
+            "--Mdir", directory / "obj",
+            "-o", group.top,
+            "-f", rel(file_list),
+        ]
+        if group.tb_file.name not in group.file_list.read_text():
+            command.append(group.tb_file.relative_to(ROOT))
+        code, _ = run_command(command, log, timeout)
 
-    command = ["verilator"] + flags + [
-        "--top-module", group.top,
-        "--Mdir", directory / "obj",
-        "-o", group.top,
-        "-f", rel(file_list),
-    ]
-    if group.tb_file.name not in group.file_list.read_text():
-        command.append(group.tb_file.relative_to(ROOT))
-    code, _ = run_command(command, directory / "build.log", timeout)
+        # C++ compile
+        if code == 0:
+            prefix = f"V{group.top}"
+            classes = directory / "obj" / f"{prefix}_classes.mk"
+            if cores and classes.is_file() and "VM_PARALLEL_BUILDS = 1" in classes.read_text():
+                cores.give(held)
+                held = cores.take(2)
+            command = ["make", "-C", directory / "obj", "-f", f"{prefix}.mk", "-j", MAKE_JOBS]
+            remaining = max(1.0, timeout - (time.monotonic() - start))
+            code, _ = run_command(command, log, remaining, append=True)
+    finally:
+        if cores:
+            cores.give(held)
     if code is None:
-        return f"build timed out, see {rel(directory / 'build.log')}"
+        return f"build timed out, see {rel(log)}"
     if code != 0:
-        return f"build failed, see {rel(directory / 'build.log')}"
+        return f"build failed, see {rel(log)}"
     return None
 
 
@@ -315,7 +338,7 @@ def check_run(group, test, run_dir, python):
 # Main
 # -----------------------------------------------------------------------------
 class Cores:
-    """Counts the cores that builds and runs hold; a build holds two."""
+    """Counts the cores that builds and runs hold."""
 
     def __init__(self, total):
         self.total = max(1, total)
@@ -345,7 +368,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per run, s")
     parser.add_argument("--build-timeout", type=int, default=1800, help="wall-clock limit per build, s")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
-                        help="cores in use at once: a build takes two, a run one")
+                        help="cores in use at once: a split C++ compile takes two, "
+                        "anything else one")
     parser.add_argument("--coverage", action="store_true",
                         help="build with coverage points and write a data file per run")
     args = parser.parse_args()
@@ -396,13 +420,9 @@ def main():
         show(report_line(test, known))
 
     def build_and_run(group, pending, pool):
-        held = cores.take(2)
-        try:
-            begin = time.monotonic()
-            error = build_sim(group, build, args.python, args.build_timeout,
-                              coverage=args.coverage)
-        finally:
-            cores.give(held)
+        begin = time.monotonic()
+        error = build_sim(group, build, args.python, args.build_timeout,
+                          coverage=args.coverage, cores=cores)
         show(f"{'BUILD':6} {group.name:40} {time.monotonic() - begin:7.1f} s  "
              f"{'failed' if error else 'done'}")
         if error:

@@ -38,6 +38,10 @@ TOP_UNINSTRUMENTED = ["rtl/mk_gsi_tap_sum.v", "rtl/mk_cos_table.vh"]
 # make, so that a build holds two cores only while it compiles several files.
 MAKE_JOBS = VERILATOR_FLAGS[VERILATOR_FLAGS.index("-j") + 1]
 
+# A unit run takes seconds, so the unit models are compiled without
+# optimization, which saves more build time than the runs lose.
+UNIT_MAKE_FLAGS = ["OPT_FAST=-O0"]
+
 PASS_MARK = "TEST PASSED"
 FAIL_MARKS = ("TEST FAILED", "%Error")
 
@@ -219,8 +223,11 @@ def run_step(group, test, build, timeout):
 
 
 def build_sim(group, build, python, timeout, coverage=False, cores=None):
-    """Run the optional generator and build the testbench; return an error text or None."""
-    start = time.monotonic()
+    """Run the optional generator and build the testbench.
+
+    Return an error text or None, and the seconds spent, which leave out the
+    waits for a core and count against the time limit.
+    """
     directory = build / group.name
     directory.mkdir(parents=True, exist_ok=True)
     file_list = group.file_list
@@ -236,13 +243,16 @@ def build_sim(group, build, python, timeout, coverage=False, cores=None):
                              f"-f {group.file_list.relative_to(ROOT)}\n{config.resolve()}\n")
     log = directory / "build.log"
     held = cores.take(1) if cores else 0
+    start = time.monotonic()
+    spent = 0.0
     try:
         generator = group.directory / "gen.py"
         if generator.is_file():
             code, _ = run_command([python, generator, directory.resolve()],
                                   directory / "gen.log", timeout)
             if code != 0:
-                return f"gen.py failed, see {rel(directory / 'gen.log')}"
+                spent = time.monotonic() - start
+                return f"gen.py failed, see {rel(directory / 'gen.log')}", spent
 
         # Verilator
         command = ["verilator"] + flags + [
@@ -254,6 +264,7 @@ def build_sim(group, build, python, timeout, coverage=False, cores=None):
         if group.tb_file.name not in group.file_list.read_text():
             command.append(group.tb_file.relative_to(ROOT))
         code, _ = run_command(command, log, timeout)
+        spent = time.monotonic() - start
 
         # C++ compile
         if code == 0:
@@ -263,16 +274,17 @@ def build_sim(group, build, python, timeout, coverage=False, cores=None):
                 cores.give(held)
                 held = cores.take(2)
             command = ["make", "-C", directory / "obj", "-f", f"{prefix}.mk", "-j", MAKE_JOBS]
-            remaining = max(1.0, timeout - (time.monotonic() - start))
-            code, _ = run_command(command, log, remaining, append=True)
+            command += UNIT_MAKE_FLAGS if group.name != "top" else []
+            code, seconds = run_command(command, log, max(1.0, timeout - spent), append=True)
+            spent += seconds
     finally:
         if cores:
             cores.give(held)
     if code is None:
-        return f"build timed out, see {rel(log)}"
+        return f"build timed out, see {rel(log)}", spent
     if code != 0:
-        return f"build failed, see {rel(log)}"
-    return None
+        return f"build failed, see {rel(log)}", spent
+    return None, spent
 
 
 def coverage_file(build, group, test):
@@ -420,11 +432,9 @@ def main():
         show(report_line(test, known))
 
     def build_and_run(group, pending, pool):
-        begin = time.monotonic()
-        error = build_sim(group, build, args.python, args.build_timeout,
-                          coverage=args.coverage, cores=cores)
-        show(f"{'BUILD':6} {group.name:40} {time.monotonic() - begin:7.1f} s  "
-             f"{'failed' if error else 'done'}")
+        error, seconds = build_sim(group, build, args.python, args.build_timeout,
+                                   coverage=args.coverage, cores=cores)
+        show(f"{'BUILD':6} {group.name:40} {seconds:7.1f} s  {'failed' if error else 'done'}")
         if error:
             for test in pending:
                 fail(test, "build", error)

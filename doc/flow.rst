@@ -1095,14 +1095,49 @@ table of results is ``build/mutants/report.txt``.
 =========================
 
 ``.ci/run`` checks that the tools are on the path, installs ``python3-venv``
-only when the Python lacks it, prints the tool versions, runs ``make venv``
-and then ``make -k ci``. The ``ci`` target runs lint, test, elab, formal and
-mutants side by side with ``make -k -O``, as many at once as half the cores
-(at least one, at most five), and then coverage, which takes the runs of
-test. Every check runs even when another fails, and the output of each
-target is printed in one piece when it ends. ``.ci/run`` repeats the test
-summary as its last line. The synthesis, layout and study targets are not
-run in CI.
+only when the Python lacks it and ``ccache`` when it is missing, prints the
+tool versions, runs ``make venv`` and then ``make -k ci``. A failed ``ccache``
+install is reported and the run goes on without the cache, because the cache
+changes the build time and nothing else.
+
+The ``ci`` target runs test, lint, elab, formal and mutants side by side with
+``make -k -O``, as many at once as half the cores (at least two, at most
+five), and then coverage, which takes the runs of test. Make starts them in
+that order, so on two cores test runs first beside lint, then beside elab and
+formal, which use one thread each, and last beside mutants. Every check runs
+even when another fails, and the output of each target is printed in one
+piece when it ends. ``.ci/run`` prints the cache statistics and repeats the
+test summary as its last line. The synthesis, layout and study targets are
+not run in CI.
+
+9.1 Build Time
+--------------
+
+Every Verilator build of a run compiles through ``ccache``. The Makefile sets
+``OBJCACHE`` and ``CCACHE_DIR=build/ccache`` when ``ccache`` is on the path,
+and ``CCACHE=`` on the make command line turns the cache off. The Verilator
+run-time library is then compiled once for each set of flags instead of once
+for each build, and a mutant build compiles only the C++ files that its fault
+changes, because the clean build of the same testbench in the mutant baseline
+comes first. A fresh clone starts with an empty cache.
+
+``scripts/run_tests.py`` runs ``--binary`` in two steps, Verilator with
+``--main --exe`` and the same flags, and then ``make -j 2`` on the makefile
+that Verilator wrote. Verilator runs on one thread and holds one core of
+``--jobs``, and so does the C++ build of a model that Verilator left in one
+file (``VM_PARALLEL_BUILDS = 0``). A build of a split model holds two cores
+while it compiles. The generated sources are the same as those of
+``--binary``, and so is the binary at the same optimization, which was
+checked file by file on the ``mk_gsi_stage`` testbench.
+
+The models of the unit testbenches are compiled with ``OPT_FAST=-O0``, which
+takes 60 to 75 percent of the time of ``-Os``, because a unit run takes
+seconds. The top-level model keeps ``-Os`` (section 10.5).
+
+``scripts/run_mutants.py`` runs one row on each core, because a row builds
+and runs on one thread for most of its time. Rows with an equivalence proof
+start first, and the others follow in order of the build and run time of
+their test in the baseline, longest first.
 
 10. Run Times
 =============
@@ -1214,7 +1249,7 @@ two builds, because two top-level builds could not be run in the session.
 ``.ci/run`` was run on fresh clones with an empty ``HOME`` as listed below.
 The machine was shared with a full ``make synth``, a layout run and other
 builds, so the figures are upper bounds. On two cores the checks of ``ci``
-run one after the other.
+ran one after the other at these commits.
 
 .. list-table:: Whole CI runs
    :header-rows: 1
@@ -1245,13 +1280,164 @@ run one after the other.
        top-level build passed its 2,400 s limit, and the ``mk_calsched``
        proof passed the 600 s limit of that time. Unit tests, lint and elab
        passed (``mk_top`` 369 s, stage 659 s)
+   * - 2
+     - ``0d1668a``
+     - 120 min (7,203 s)
+     - ``taskset -c 0,1``, every other process of the machine kept on cores
+       2 to 7, which ran other builds, synthesis and layout at a load average
+       of 25 to 60 with less than 3 GB of free memory. Lint, test (79 runs, 13
+       known failures), elab, formal (8 runs), mutants (33 killed) and
+       coverage (the runs of test taken, 100% of lines and branches) passed.
+       Venv and lint took 76 s, test 4,517 s (top-level build 2,995 s), elab
+       573 s, formal 382 s, mutants 1,650 s and coverage 4 s, so the run
+       took 3 s more than two hours. A first attempt lost its top-level build
+       to a signal after 936 s, with the machine short of memory, and was
+       started again
 
 The slang front end read ``mk_top.v`` alone in 417 s before the row tables of
 ``mk_gsi_tap_sum`` were built once per instance, and in 41 s after. ``make
-elab`` went from 986 s to 232 s on a loaded machine. The 2-core run stays
-inside two hours but not by a wide margin, and the last commits add top-level
-tests (target 3 at four seeds, three directed tests and the noisy drift run),
-so CI on two cores is close to its limit.
+elab`` went from 986 s to 232 s on a loaded machine.
+
+10.4 Two-Core Time
+------------------
+
+The parts of ``make ci`` on two cores are listed below. The wall-clock column
+is taken from the ``0d1668a`` run of section 10.3, and the processor times
+(user and system) were measured with ``/usr/bin/time`` on cores 2 to 7 of the
+same loaded machine, where the system share was high. The checks ran one
+after the other at that commit.
+
+.. list-table:: Parts of a two-core CI run at ``0d1668a``
+   :header-rows: 1
+
+   * - Part
+     - Wall clock on two cores
+     - Processor time
+     - Conditions
+   * - ``make venv`` and ``make lint``
+     - 76 s
+     - 29 s and 36 s
+     - one thread each
+   * - ``make test``
+     - 4,517 s
+     - see below
+     - 79 runs, builds one at a time
+   * - top-level build, Verilator
+     - 140 s
+     - 193 s
+     - one thread, coverage flags
+   * - top-level build, C++
+     - 2,855 s
+     - not measured
+     - two files of 72 MB and 76 MB at ``-Os``, which ended after 17 min and
+       47 min, two files of 69 MB and 74 MB at ``-O0``, five run-time files
+   * - top-level runs
+     - 1.6 s to 46 s each
+     - 277 s in the simulator
+     - 56 runs, ``dv/tb/check.py`` not included
+   * - ``mk_gsi_stage`` unit build
+     - 331 s
+     - 122 s without coverage
+     - coverage flags in the run
+   * - other unit builds, 10
+     - 10 s to 356 s each
+     - 16 s to 69 s each without coverage, 29 s to 287 s with it
+     - 21 unit runs take 13 s in the simulator
+   * - coefficient check, model tests
+     - 22 s, 135 s
+     -
+     - one thread each
+   * - ``make elab``
+     - 573 s
+     - 219 s
+     - one thread (section 10.2)
+   * - ``make formal``
+     - 382 s
+     - 417 s
+     - eight proofs one after the other, one thread
+   * - ``make mutants``, baseline
+     - 397 s
+     - 458 s
+     - ten plain builds, sum of their processor times
+   * - ``make mutants``, rows
+     - 1,253 s
+     - 1,521 s
+     - 33 plain builds, each row counted with the build of its test
+   * - ``make coverage``
+     - 4 s
+     -
+     - one thread, runs taken from test
+
+Most of the time goes into C++ compiles. Verilator, every unit compile of one
+file, elab, formal, lint and the model tests use one thread, and at this
+commit a mutant row ran alone on two cores, so one core was idle for much of
+the run.
+
+10.5 Cuts
+---------
+
+The cuts below keep every test, seed, proof, mutant row, coverage point and
+lint step. The cache and the optimization levels were measured on the same
+piece before and after, as processor time on cores 2 to 7. The other cuts
+change only the order of the work, so they save wall clock and no processor
+time, and they were not measured on two cores.
+
+.. list-table:: Build-time cuts
+   :header-rows: 1
+
+   * - Cut
+     - Measurement
+     - Kept
+   * - Compiler cache for the run (section 9.1)
+     - The run-time library costs 11.3 s in every plain build and is compiled
+       once. The mutant baseline of ``mk_pbank`` with three of its rows took
+       109.5 s instead of 177.5 s. Every row was killed as before
+     - yes
+   * - Verilator and C++ compile as separate steps (section 9.1)
+     - Same sources and binary as ``--binary`` on ``mk_gsi_stage``. The second
+       core takes other work during the Verilator step (140 s for the
+       top level) and during every compile of one file
+     - yes
+   * - Unit models at ``-O0``
+     - ``mk_gsi_stage`` plain build 76.3 s instead of 122.3 s, its three runs
+       1.5 s instead of 0.9 s in the simulator. The coverage model of
+       ``mk_calsched`` 47 s instead of 63 s
+     - yes, unit testbenches only
+   * - Unit models at ``-O1``
+     - ``mk_gsi_stage`` plain build 111.4 s instead of 122.3 s. The
+       ``mk_calsched`` coverage model 52 s
+     - no, ``-O0`` saves more
+   * - One mutant row on each core (section 9.1)
+     - A row spends all but a few seconds in Verilator and in compiles of one
+       or two files
+     - yes
+   * - Two checks side by side on two cores (section 9)
+     - lint, elab and formal use one thread
+     - yes
+   * - Top-level model at ``-O0``
+     - The two ``-Os`` files of the top-level model compiled at ``-O0`` in
+       238 s of processor time, against 17 min and 47 min of wall clock at
+       ``-Os`` in the run of section 10.3. The runs then took 5 to 11 times
+       longer in the simulator (``smoke`` 10.0 s against 0.9 s,
+       ``target3_robustness_seed2`` 43.8 s against 8.0 s, ``guard_drift``
+       49.2 s against 4.8 s), about 30 min more over the 56 runs
+     - no, ``-O1`` was not measured
+
+The present flow was not run on two cores, so its time is an estimate and
+not a measurement. It starts from the parts of the ``0d1668a`` run above, on
+cores as loaded as those. That run took 7,203 s, and for about 3,570 s of it
+one of the two cores was idle while a single thread ran (lint, Verilator, the
+last 748 s of the top-level compile, compiles of one file, elab, formal, the
+mutant baseline and rows). Two checks side by side, the split build and one
+mutant row per core give that time to other work. The cache and the unit
+models at ``-O0`` take about 1,650 s of processor time off the builds (the
+run-time library of 53 builds, the unchanged files of 33 mutant builds and a
+quarter to two fifths of every unit compile). The work left fills two cores
+for about 4,590 s, and coverage adds 4 s at the end, so the estimate is about
+77 min against 120 min. The longest chain, the top-level build (140 s and
+then 2,836 s for its larger ``-Os`` file) with its runs, is shorter than that.
+The estimate assumes that both cores stay busy and rests on processor times
+taken under load.
 
 11. Gate-Level Simulation
 =========================

@@ -247,6 +247,9 @@ class Estimator:
         rejected = False
         for slot in export["slots"]:
             k = slot["lane"]
+            # Dropped before qualification under a reference configuration error
+            if slot["ref_error"]:
+                continue
             if not export["valid"]:
                 self.add(t0 + COUNT_REJECT, "rej_invalid")
                 rejected = True

@@ -9,6 +9,15 @@ PHASE_MASK = 0xFFFFFFFF
 DAC_MASK = 0xFFF
 MAX_RESERVED = 3
 
+# Design band of the subfilters, |F| <= 0.4 turn
+REF_BAND_HIGH = 0x66666666
+REF_BAND_LOW = 0x9999999A
+
+
+def reference_error(cfg):
+    """1 when the inject-timeline settings break a reference rule."""
+    return int(REF_BAND_HIGH < cfg["ref_freq"] < REF_BAND_LOW)
+
 
 # -----------------------------------------------------------------------------
 # mk_calsched
@@ -60,20 +69,23 @@ class CalSched:
         dac = rnd(cfg["ref_amp"] * cos_t(idx(self.phase)), 17) & DAC_MASK
         slots = [(lane, (self.phase + lane * freq + cfg["trim_phase"]) & PHASE_MASK)
                  for lane in lanes[:MAX_RESERVED]]
-        self.line[cycle] = (mask, slots)
+        error = reference_error(cfg)
+        self.line[cycle] = (mask, slots, error)
         self.phase = (self.phase + 16 * freq) & PHASE_MASK
 
         # Delay line read
         source = cycle - self.lead
-        entry = (0, [])
+        entry = (0, [], 0)
         if source >= self.cleared_before:
-            entry = self.line.get(source, (0, []))
+            entry = self.line.get(source, entry)
         self.line.pop(cycle - 64, None)
         return {
             "inject": mask,
             "dac": dac,
             "res_mask": entry[0],
             "slots": entry[1],
+            "res_ref_error": entry[2],
+            "ref_error": error,
             "draining": draining,
             "instants": instants,
         }

@@ -59,7 +59,7 @@ RW_REGISTERS = {
     REG_TRIM_PHASE:      (0x00000000, 0xFFFFFFFF),
     REG_TRIM_AMP:        (0x00008000, 0x0003FFFF),
     REG_COMMIT_INTERVAL: (0x00000400, 0x000FFFFF),
-    REG_IRQ_ENABLE:      (0x00000000, 0x000000FF),
+    REG_IRQ_ENABLE:      (0x00000000, 0x000001FF),
     REG_GUARD_CTRL:      (0x00000002, 0x0000000F),
     REG_OUTLIER_MULT:    (0x00000000, 0xFFFFFFFF),
     REG_OUTLIER_FLOOR:   (0x00000000, 0xFFFFFFFF),
@@ -102,7 +102,10 @@ IRQ_OOB = 4
 IRQ_ROLLBACK = 5
 IRQ_BUSY_SKIP = 6
 IRQ_ACQUIRE = 7
-IRQ_MASK = 0xFF
+IRQ_REF_ERROR = 8
+IRQ_MASK = 0x1FF
+
+STATUS_REF_ERROR = 11
 
 LATENCY_VALUE = 107
 PAR_MASK = 0xFFFFFF
@@ -198,7 +201,7 @@ class RegisterFile:
         return False
 
     def read(self, addr, units):
-        """Read data and PSLVERR of an access phase, from this cycle's state."""
+        """Read data and PSLVERR of a read whose setup phase is this cycle."""
         addr &= 0xFFC
         if not self.mapped(addr):
             return 0, 1

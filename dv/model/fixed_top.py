@@ -90,6 +90,7 @@ class Top:
         self.overflow_flag = False
         self.ovr_sticky = 0
         self.draining = False
+        self.ref_error = 0
         self.cycle = 0
 
     def status(self):
@@ -102,19 +103,28 @@ class Top:
         bits |= self.guard.good_valid << 6
         bits |= self.guard.backoff << 7
         bits |= self.oob_flag(self.cycle) << 10
+        bits |= self.ref_error << regs_map.STATUS_REF_ERROR
         return bits
+
+    def read_record(self, access_cycle, addr):
+        rdata, error = self.regs.read(addr, self.units)
+        return (access_cycle, 2, f"Q {access_cycle} {addr:03x} {rdata:08x} {error:x}")
 
     # Out-of-band monitor from the first pass over the run
     def oob_power(self, cycle):
-        return int(self.oob[0][cycle]) if self.oob is not None else 0
+        if self.oob is None or cycle < 0:
+            return 0
+        return int(self.oob[0][cycle])
 
     def oob_flag(self, cycle):
-        return int(self.oob[1][cycle]) if self.oob is not None else 0
+        if self.oob is None or cycle < 0:
+            return 0
+        return int(self.oob[1][cycle])
 
     # -------------------------------------------------------------------------
     # Whole run
     # -------------------------------------------------------------------------
-    def run(self, stim, trace=False):
+    def run(self, stim, trace=False, before_reset=None):
         """Expected records and accepted beats of a run.
 
         The out-of-band monitor reads the stage 6 output, which the model
@@ -122,15 +132,15 @@ class Top:
         whose OOB_POWER is read is run a second time with the monitor's
         record of the first pass. The monitor never acts on the estimator.
         """
-        records, beats = self.run_pass(stim, trace)
+        records, beats = self.run_pass(stim, trace, before_reset)
         power, flag = self.oob_first
         if flag.any() or self.oob_read:
             self.__init__()
             self.oob = (power, flag)
-            records, beats = self.run_pass(stim, trace)
+            records, beats = self.run_pass(stim, trace, before_reset)
         return records, beats
 
-    def run_pass(self, stim, trace):
+    def run_pass(self, stim, trace, before_reset):
         cycles = stim.cycles
         thresholds = []
         if trace:
@@ -160,9 +170,18 @@ class Top:
         port_tready = stim.tready.tolist()
 
         inject_cfg = self.regs.config()
+        # A read with its setup phase in the last reset cycle returns the
+        # values of that cycle. After a reset of one cycle these are the
+        # values the run before the reset left.
+        first = stim.apb.get(0)
+        if first is not None and first[0] == "Q":
+            source = before_reset if before_reset is not None else self
+            self.cycle = -1
+            records.append(source.read_record(0, first[1]))
         for cycle in range(cycles):
             self.cycle = cycle
             cfg = self.regs.config()
+            irq = self.regs.irq()
             cmd_commit = (pulses >> regs_map.CMD_COMMIT) & 1
             cmd_discard = (pulses >> regs_map.CMD_DISCARD) & 1
             cnt_clear = (pulses >> regs_map.CMD_CNT_CLEAR) & 1
@@ -173,7 +192,10 @@ class Top:
             sched = self.calsched.step(cycle, inject_cfg)
             inject_cfg = cfg
             self.draining = sched["draining"]
-            records.append((cycle, 1, f"I {cycle} {sched['inject']:04x} {sched['dac']:03x}"))
+            ref_error_rise = sched["ref_error"] and not self.ref_error
+            self.ref_error = sched["ref_error"]
+            records.append((cycle, 1,
+                            f"I {cycle} {sched['inject']:04x} {sched['dac']:03x} {irq:x}"))
 
             # Aligned block and its tag
             port = (port_valid[cycle], port_ovr[cycle], port_codes[cycle])
@@ -195,19 +217,20 @@ class Top:
                 {"lane": lane, "code": block_codes[lane], "phase": phase,
                  "ovr": (block_ovr >> lane) & 1,
                  "ovr_prev": ((block_ovr >> (lane - 1)) & 1) if lane > 0 else previous_ovr,
-                 "valid": block_valid}
+                 "valid": block_valid, "ref_error": sched["res_ref_error"]}
                 for lane, phase in sched["slots"]
             ]
 
-            # APB read sees the state at the start of the cycle
+            # Read data taken in the setup phase, one cycle before the access
             self.estimator.start_pass(cycle, cfg)
             access = stim.apb.get(cycle)
-            if access is not None and access[0] == "Q":
-                rdata, error = self.regs.read(access[1], self.units)
-                records.append((cycle, 2, f"Q {cycle} {access[1]:03x} {rdata:08x} {error:x}"))
+            setup = stim.apb.get(cycle + 1)
+            if setup is not None and setup[0] == "Q":
+                records.append(self.read_record(cycle + 1, setup[1]))
 
             increments = {"commit": inc_commit}
             irq_events = inc_commit << regs_map.IRQ_COMMIT
+            irq_events |= int(ref_error_rise) << regs_map.IRQ_REF_ERROR
 
             # Estimator on the export of the block aligned LAT_INGEST cycles ago
             export_cycle = cycle - LAT_INGEST
@@ -290,6 +313,13 @@ class Top:
 
             self.regs.update_counters(increments, cnt_clear)
             self.regs.update_irq(irq_events)
+
+        # State held in the cycle after the run
+        self.cycle = cycles
+        sched = self.calsched.step(cycles, inject_cfg)
+        self.draining = sched["draining"]
+        self.ref_error = sched["ref_error"]
+        self.estimator.start_pass(cycles, self.regs.config())
 
         # Sample values of the whole run
         lanes = np.arange(LANES)

@@ -113,6 +113,10 @@ def segments(records):
                 apb[cycle - start] = access[0]
         if not ports:
             continue
+        one_cycle = start - 1 in reset_set and start - 2 not in reset_set
+        if one_cycle and 0 in apb and apb[0][0] == "Q" and not runs:
+            raise TimelineError(f"cycle {start:x}: read after a one-cycle reset with no run "
+                                "before it")
         stim = Stimulus(
             valid=[port[0] for port in ports],
             ovr=[port[1] for port in ports],
@@ -120,7 +124,7 @@ def segments(records):
             tready=[port[3] for port in ports],
             apb=apb,
         )
-        runs.append((start, stim))
+        runs.append((start, stim, one_cycle))
 
     # Accesses while rst_n is low complete nowhere, so none may be recorded
     for kind, cycle, _ in records:
@@ -144,12 +148,15 @@ def replay(lines, traces=None):
     run between resets, with its first testbench cycle.
     """
     out = []
-    for start, stim in segments(parse(lines)):
+    previous = None
+    for start, stim, one_cycle in segments(parse(lines)):
         top = Top()
-        lines_out, _ = top.run(stim, trace=traces is not None)
+        lines_out, _ = top.run(stim, trace=traces is not None,
+                               before_reset=previous if one_cycle else None)
         out.extend(shift_cycle(line, start) for line in lines_out)
         if traces is not None:
             traces.append(dict(top.trace, start=start, cycles=stim.cycles))
+        previous = top
     return out
 
 

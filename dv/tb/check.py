@@ -128,7 +128,8 @@ def describe(record):
     if kind == "B":
         return f"B cycle {cycle} tdata {values[0]:064x} tuser {values[1]:010x}"
     if kind == "I":
-        return f"I cycle {cycle} inject {values[0]:04x} dac {values[1]:03x}"
+        irq = values[2] if len(values) > 2 else "missing"
+        return f"I cycle {cycle} inject {values[0]:04x} dac {values[1]:03x} irq {irq}"
     if kind == "Q":
         return f"Q cycle {cycle} addr {values[0]:03x} rdata {values[1]:08x} pslverr {values[2]}"
     return f"E cycle {cycle} addr {values[0]:03x} pslverr {values[1]}"
@@ -166,6 +167,22 @@ def report_mismatches(mismatches):
         print(f"  observed {describe(o)}")
         if e is not None and o is not None and e[2] == "B" and o[2] == "B":
             print(f"    differs in {lane_diff(e, o)}")
+
+
+def irq_record_gaps(timeline_path, observed):
+    """Cycles with rst_n high that have no irq field, and the cycles with irq high."""
+    active = set()
+    resets = set()
+    for line in timeline_path.read_text().splitlines():
+        if line[:2] == "C ":
+            active.add(int(line.split(None, 2)[1], 16))
+        elif line[:2] == "R ":
+            resets.add(int(line.split()[1], 16))
+    active -= resets
+    recorded = {cycle for cycle, _, kind, values in observed if kind == "I" and len(values) == 3}
+    high = sum(1 for _, _, kind, values in observed
+               if kind == "I" and len(values) == 3 and values[2])
+    return sorted(active - recorded), len(active & recorded), high
 
 
 def run_replay(run_dir, python, trace=None):
@@ -501,6 +518,14 @@ def check(run_dir, python):
     if mismatches:
         report_mismatches(mismatches)
         failures.append(f"{len(mismatches)} records differ from the bit-accurate model")
+
+    # irq is part of the I record, so every cycle out of reset must carry it
+    gaps, compared, high = irq_record_gaps(run_dir / "timeline.txt", observed)
+    print(f"irq: {compared} cycles compared with the model, high in {high}")
+    if gaps:
+        failures.append(f"irq not recorded in {len(gaps)} cycles out of reset, first {gaps[0]:x}")
+    elif compared == 0:
+        failures.append("irq compared in no cycle")
 
     if "metrics_from" in meta:
         failures += target_metrics(run_dir, meta, observed)

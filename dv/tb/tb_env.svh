@@ -283,7 +283,7 @@ class tb_env;
         if (tuser[TUSER_EVT_LSB+EVT_ROLLBACK]) cover_hit("guard event rollback on a beat");
         if (tuser[TUSER_EVT_LSB+EVT_ACQUIRE]) cover_hit("guard event acquisition on a beat");
       end
-      rec.inject(cycle, strobes, dac);
+      rec.inject(cycle, strobes, dac, irq);
       check_timeline(c, strobes, dac);
       finish_block(c);
       if (discard_now && sb.held.size() > 1)

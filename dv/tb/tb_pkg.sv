@@ -12,6 +12,13 @@ package tb_pkg;
   localparam real TWO_POW_32 = 4294967296.0;
   localparam int HISTORY = 512;  // cycles of strobe history kept by the plant
 
+  // Reference configuration error
+  localparam int STATUS_REF_ERROR_BIT = 11;
+  localparam int IRQ_REF_ERROR_BIT = 8;
+  localparam bit [31:0] IRQ_ENABLE_MASK = 32'h0000_01FF;
+  localparam bit [31:0] REF_BAND_HIGH = 32'h6666_6666;  // largest legal positive step
+  localparam bit [31:0] REF_BAND_LOW = 32'h9999_999A;  // smallest legal negative step
+
   function automatic real magnitude(real value);
     return value < 0.0 ? -value : value;
   endfunction

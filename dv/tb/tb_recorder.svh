@@ -49,8 +49,8 @@ class tb_recorder;
     $fdisplay(observed, "B %0h %h %h", cycle, tdata, tuser);
   endfunction
 
-  function void inject(longint cycle, bit [15:0] strobes, bit [11:0] dac);
-    $fdisplay(observed, "I %0h %h %h", cycle, strobes, dac);
+  function void inject(longint cycle, bit [15:0] strobes, bit [11:0] dac, bit irq);
+    $fdisplay(observed, "I %0h %h %h %0h", cycle, strobes, dac, irq);
   endfunction
 
   // Ideal samples of one aligned block

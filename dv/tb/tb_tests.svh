@@ -203,6 +203,8 @@ task automatic run_test();
     "branch_backoff":      test_branch_backoff();
     "branch_ref_sat":      test_branch_ref_sat();
     "soak":                test_soak();
+    "apb_read_timing":     test_apb_read_timing();
+    "ref_band":            test_ref_band();
     default: begin
       if (estimator_test(test_name)) run_estimator_test(test_name);
       else begin
@@ -869,3 +871,4 @@ endtask
 `include "tb_tests_guard.svh"
 `include "tb_tests_branches.svh"
 `include "tb_tests_soak.svh"
+`include "tb_tests_regs.svh"

@@ -171,16 +171,15 @@ endtask
 // Reference terms at the 23-bit limit
 // -----------------------------------------------------------------------------
 // Near the Nyquist frequency |G_2| of the timing model is about 4.4, so a
-// reference of 0.99 of full scale drives u_2 past |u_l| < 4 on about a quarter
-// of the slots. The offsets and gains keep every reserved sample inside full
-// scale, so no slot is lost to over-range. Before the last reference, six
-// passes are abandoned between 5 and 261 clocks after their start, so a
-// response left from an abandoned pass would show in the updates. The live
-// state is read back every 400 clocks for the model comparison.
+// reference of 0.99 of full scale would drive u_2 past |u_l| < 4 on about a
+// quarter of the slots. 0x7D00_0000 lies outside the design band of the
+// subfilters, so every slot carries the reference configuration error and
+// nothing updates. Before the last reference, six passes are abandoned
+// between 5 and 261 clocks after their start. The live state is read back
+// every 400 clocks for the model comparison.
 task automatic test_branch_ref_sat();
   localparam bit [31:0] FREQ = 32'h7D00_0000;
   localparam int REF_AMP = 2028;
-  localparam int PASS_HOLD = 272;
   bit [31:0] abandoned[6] = '{
       32'h7F80_0000,
       32'h6E80_0000,
@@ -190,9 +189,9 @@ task automatic test_branch_ref_sat();
       32'h7C00_0000
   };
   int spacing[6] = '{5, 77, 150, 259, 260, 261};
-  real state[48];
+  real state[48], first[48];
   real ma, mb, mp;
-  longint start_count, end_count, ref_at, freeze_at, low, high, at;
+  longint start_count, end_count, at;
   tb_apb_request req;
   env.budget = 5500;
   env.conv.paper_vectors();
@@ -214,14 +213,17 @@ task automatic test_branch_ref_sat();
   end
   req = env.apb.post(1, REG_REF_FREQ, FREQ, 4'hF, at);
   while (!req.done) tick();
-  ref_at = env.cycle;
   read_counter(REG_CNT_UPDATE, start_count);
+  expect_ref_error(1, "reference at 0x7D00_0000");
+  read_state(first);
   for (int i = 0; i < 6; i++) begin
     tick(400);
     read_state(state);
   end
+  if (largest_move(state, first) != 0.0)
+    env.error($sformatf("reference at %h: live state moved by %.3e", FREQ,
+                        largest_move(state, first)));
   apb_write(REG_CTRL, ctrl_word(MODE_FREEZE));
-  freeze_at = env.cycle;
   tick(40);
   read_counter(REG_CNT_UPDATE, end_count);
   expect_counter(REG_CNT_REJ_OVR, 0, "reference at the limit: CNT_REJ_OVR");
@@ -229,18 +231,8 @@ task automatic test_branch_ref_sat();
   $display("reference at %h: %0d updates, mean-square error alpha %.3e beta %.3e phi %.3e", FREQ,
            end_count - start_count, ma, mb, mp);
 
-  // Every slot from the end of the pass hold to the freeze updates, 16 in
-  // seven clocks, and the slots still in the loop at the first read may add
-  // up to 40
-  low  = (freeze_at - ref_at - PASS_HOLD - 10) * 16 / 7;
-  high = (freeze_at - ref_at - PASS_HOLD + 10) * 16 / 7 + 40;
-  if (end_count - start_count < low || end_count - start_count > high)
-    env.error($sformatf(
-              "reference at %h: %0d updates, expected %0d to %0d",
-              FREQ,
-              end_count - start_count,
-              low,
-              high
-              ));
+  if (end_count != start_count)
+    env.error($sformatf("reference at %h: %0d updates, expected none", FREQ,
+                        end_count - start_count));
   finish();
 endtask

@@ -48,18 +48,20 @@ endtask
 // -----------------------------------------------------------------------------
 // APB with checks outside the model
 // -----------------------------------------------------------------------------
-// irq in the access cycle of an IRQ_STATUS read must equal the OR of the bits
-// read under IRQ_ENABLE (Interface Specification, section 8)
+// irq in the setup cycle of an IRQ_STATUS read must equal the OR of the bits
+// read under IRQ_ENABLE, because the read data is taken in that cycle
 task automatic soak_read(bit [11:0] addr);
   tb_apb_request req = env.apb.post(0, addr, 0, 0, env.cycle);
+  longint setup_cycle;
   int slot;
   bit expected;
   while (!req.done) @(posedge clk);
   if (req.aborted || {addr[11:2], 2'b00} != REG_IRQ_STATUS) return;
-  slot = int'(req.access_cycle % HISTORY);
-  expected = (req.rdata & env.shadow.get(REG_IRQ_ENABLE) & 32'h0000_00FF) != 0;
-  if (soak_irq_cycle[slot] != req.access_cycle)
-    env.error($sformatf("soak: no irq sample for cycle %0d", req.access_cycle));
+  setup_cycle = req.access_cycle - 1;
+  slot = int'(setup_cycle % HISTORY);
+  expected = (req.rdata & env.shadow.get(REG_IRQ_ENABLE) & IRQ_ENABLE_MASK) != 0;
+  if (soak_irq_cycle[slot] != setup_cycle)
+    env.error($sformatf("soak: no irq sample for cycle %0d", setup_cycle));
   else if (soak_irq_seen[slot] != expected)
     env.error($sformatf(
               "irq %0d in the cycle IRQ_STATUS reads %h with IRQ_ENABLE %h",

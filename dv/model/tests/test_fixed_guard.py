@@ -139,7 +139,7 @@ class GuardRun:
             timeline.read(addr)
             timeline.port(valid=0)
 
-        ((start, stim),) = segments(parse(timeline.text()))
+        ((start, stim, _),) = segments(parse(timeline.text()))
         self.start = start
         self.top = Top()
         lines, _ = self.top.run(stim, trace=True)

@@ -41,6 +41,7 @@ class Observed:
         self.beats = []
         self.inject = {}
         self.reads = {}
+        self.setup_reads = {}
         self.errors = {}
         for line in self.lines:
             fields = line.split()
@@ -51,6 +52,7 @@ class Observed:
                 self.inject[cycle] = (int(fields[2], 16), int(fields[3], 16))
             elif fields[0] == "Q":
                 self.reads[cycle] = (int(fields[3], 16), int(fields[4], 16))
+                self.setup_reads[cycle - 1] = self.reads[cycle]
             else:
                 self.errors[cycle] = int(fields[3], 16)
 
@@ -301,14 +303,14 @@ def test_msigma_write_every_distance_at_top_level(old, new):
 
 def run_recording(timeline):
     """Model run of a one-reset timeline with the delay-line entry of every cycle."""
-    (_, stim), = segments(parse(timeline.text()))
+    (_, stim, _), = segments(parse(timeline.text()))
     top = Top()
     pushed = {}
     step = top.calsched.step
 
     def recording(cycle, cfg):
         result = step(cycle, cfg)
-        pushed[cycle] = top.calsched.line[cycle]
+        pushed[cycle] = top.calsched.line[cycle][:2]
         return result
 
     top.calsched.step = recording
@@ -414,13 +416,13 @@ def test_backpressure_overflow_and_discard():
     blocks = 500
     for block in range(blocks):
         tready = 0 if 200 <= block < 300 else 1
-        if block in (300, 330):
+        if block - 1 in (300, 330):
             timeline.read(REG_CNT_OVERFLOW)
-        if block in (299, 310):
+        if block - 1 in (299, 310):
             timeline.read(REG_FIFO_LEVEL)
         if block == 320:
             timeline.write(REG_CMD, 1 << 1)
-        if block == 331:
+        if block - 1 == 331:
             timeline.read(REG_IRQ_STATUS)
         timeline.port(codes=np.full(16, block), tready=tready)
     idle(timeline, LATENCY + 80, valid=0)
@@ -428,13 +430,13 @@ def test_backpressure_overflow_and_discard():
 
     # TREADY low from cycle 200: the FIFO reaches 64 in cycle 263, where the
     # arriving beat of block 157 and 63 held beats are dropped.
-    assert observed.reads[299] == (36, 0)
-    assert observed.reads[300] == (64, 0)
-    assert observed.reads[310] == (37, 0)
+    assert observed.setup_reads[299] == (36, 0)
+    assert observed.setup_reads[300] == (64, 0)
+    assert observed.setup_reads[310] == (37, 0)
 
     # CMD.DISCARD acts in cycle 321 and discards 36 of the 37 held beats
-    assert observed.reads[330] == (100, 0)
-    assert observed.reads[331][0] & 1
+    assert observed.setup_reads[330] == (100, 0)
+    assert observed.setup_reads[331][0] & 1
 
     carried = beat_blocks(observed)
     dropped = set(range(157 - 63, 158)) | set(range(215 - 36, 215))
@@ -510,11 +512,11 @@ def test_fifo_write_and_offer_cycles():
     # The block of cycle 100 is written in 206, offered and accepted in 207
     timeline = Timeline()
     for cycle in range(220):
-        if cycle in (206, 207, 208):
+        if cycle - 1 in (206, 207, 208):
             timeline.read(REG_FIFO_LEVEL)
         timeline.port(codes=np.full(16, 3), valid=int(cycle == 100))
     observed = Observed(timeline)
-    assert [observed.reads[cycle][0] for cycle in (206, 207, 208)] == [0, 1, 0]
+    assert [observed.setup_reads[cycle][0] for cycle in (206, 207, 208)] == [0, 1, 0]
     assert [cycle for cycle, _, _ in observed.beats] == [207]
 
 
@@ -537,6 +539,7 @@ def test_register_access_rules():
         else:
             timeline.write(*access[1:])
         timeline.port(valid=0)
+        timeline.port(valid=0)
     observed = Observed(timeline)
     reads = [observed.reads[c] for c in sorted(observed.reads)]
     errors = [observed.errors[c] for c in sorted(observed.errors)]
@@ -553,18 +556,18 @@ def test_commit_timing_and_status():
     # The estimator is busy with its first Farrow pass until cycle 271.
     # STATUS bit 3: the guard stays in acquisition while ACQ_EXIT is 0
     probes = {2: (REG_STATUS, 0b1100), 3: (REG_STATUS, 0b1110), 63: (REG_STATUS, 0b1110),
-              64: (REG_STATUS, 0b1101), 65: (REG_CNT_COMMIT, 1), 67: (REG_STATUS, 0b1101),
+              64: (REG_STATUS, 0b1101), 66: (REG_CNT_COMMIT, 1), 67: (REG_STATUS, 0b1101),
               68: (REG_STATUS, 0b1111), 192: (REG_STATUS, 0b1111), 252: (REG_STATUS, 0b1111),
               253: (REG_STATUS, 0b1100), 254: (REG_CNT_COMMIT, 2), 272: (REG_STATUS, 0b1000)}
     timeline = Timeline()
     for cycle in range(280):
         if cycle in (0, 1, 66):
             timeline.write(*{0: (REG_CTRL, 2), 1: (REG_CMD, 1), 66: (REG_CMD, 1)}[cycle])
-        if cycle in probes:
-            timeline.read(probes[cycle][0])
+        if cycle - 1 in probes:
+            timeline.read(probes[cycle - 1][0])
         timeline.port(valid=0)
     observed = Observed(timeline)
-    assert {cycle: observed.reads[cycle] for cycle in probes} == \
+    assert {cycle: observed.setup_reads[cycle] for cycle in probes} == \
         {cycle: (value, 0) for cycle, (_, value) in probes.items()}
 
 
@@ -677,8 +680,10 @@ def test_replay_command_line(tmp_path):
     assert result.returncode == 0, result.stderr
     # Instants 0, 7, 14 | 21, 28 | 35, 42 and the DAC at phases 0, 0.59375
     # and 0.1875 of a turn: 1024, round(1024 * -0.8315) and round(1024 * 0.3827)
+    # The read has its setup phase in the last reset cycle, so STATUS reads
+    # its reset value
     assert expected.read_text().splitlines() == [
-        "I 2 4081 400", "Q 2 034 0000000c 0", "I 3 1020 cad", "I 4 0408 188"]
+        "I 2 4081 400 0", "Q 2 034 00000008 0", "I 3 1020 cad 0", "I 4 0408 188 0"]
 
     source.write_text("R 0\nC 1 1 0000 00 1\n")
     result = subprocess.run([sys.executable, "-m", "dv.model.replay", str(source), str(expected)],
@@ -692,20 +697,20 @@ def test_timer_and_model_change_commits():
     # 699, and the commit waits for the holdoff of the flip in 661 until 789.
     timeline = Timeline()
     probes = {260: REG_CNT_COMMIT, 262: REG_CNT_COMMIT, 662: REG_CNT_COMMIT,
-              697: REG_STATUS, 700: REG_STATUS, 849: REG_STATUS, 850: REG_STATUS,
+              696: REG_STATUS, 700: REG_STATUS, 849: REG_STATUS, 850: REG_STATUS,
               851: REG_CNT_COMMIT}
     for cycle in range(860):
         if cycle == 0:
             timeline.write(0x02C, 200)
         if cycle == 698:
             timeline.write(REG_CTRL, 1 | (1 << 2))
-        if cycle in probes:
-            timeline.read(probes[cycle])
+        if cycle - 1 in probes:
+            timeline.read(probes[cycle - 1])
         timeline.port(valid=0)
     observed = Observed(timeline)
-    reads = {cycle: observed.reads[cycle][0] for cycle in probes}
+    reads = {cycle: observed.setup_reads[cycle][0] for cycle in probes}
     assert reads[260] == 0 and reads[262] == 1 and reads[662] == 3
-    assert reads[697] == 0b001001
+    assert reads[696] == 0b001001
 
     # The model change also restarts the Farrow pass, so the estimator is busy
     assert reads[700] == 0b001111 and reads[849] == 0b001111
@@ -786,11 +791,11 @@ def test_model_change_during_commit_requests_another():
             timeline.write(REG_CTRL, writes[cycle])
         elif cycle == 1:
             timeline.write(REG_CMD, 1)
-        elif cycle in probes:
-            timeline.read(probes[cycle])
+        elif cycle - 1 in probes:
+            timeline.read(probes[cycle - 1])
         timeline.port(valid=0)
     observed = Observed(timeline)
-    reads = {cycle: observed.reads[cycle][0] for cycle in probes}
+    reads = {cycle: observed.setup_reads[cycle][0] for cycle in probes}
     status = {cycle: value & 0b100011 for cycle, value in reads.items()
               if probes[cycle] == REG_STATUS}
     assert status == {100: 0b000011, 190: 0b000011, 254: 0b100010, 441: 0b100010,
@@ -803,11 +808,12 @@ def test_sticky_overrange_timing():
     # clears it. Lane 5 at the port in 70 sets in 72, the cycle of a second
     # OVR_CLEAR, and the set wins. A CMD write without its byte strobe clears
     # nothing.
-    script = {52: ("Q", REG_OVR_STATUS), 53: ("Q", REG_OVR_STATUS),
-              60: ("W", REG_CMD, 1 << 3, 0xF), 61: ("Q", REG_OVR_STATUS),
-              62: ("Q", REG_OVR_STATUS), 71: ("W", REG_CMD, 1 << 3, 0xF),
-              73: ("Q", REG_OVR_STATUS), 80: ("W", REG_CMD, 1 << 3, 0x0),
-              82: ("Q", REG_OVR_STATUS)}
+    # Each read has its setup phase in the cycle before its key
+    script = {53: ("Q", REG_OVR_STATUS), 54: ("Q", REG_OVR_STATUS),
+              60: ("W", REG_CMD, 1 << 3, 0xF), 62: ("Q", REG_OVR_STATUS),
+              63: ("Q", REG_OVR_STATUS), 71: ("W", REG_CMD, 1 << 3, 0xF),
+              74: ("Q", REG_OVR_STATUS), 80: ("W", REG_CMD, 1 << 3, 0x0),
+              83: ("Q", REG_OVR_STATUS)}
     timeline = Timeline()
     for cycle in range(90):
         access = script.get(cycle)
@@ -817,7 +823,7 @@ def test_sticky_overrange_timing():
             timeline.write(*access[1:])
         timeline.port(ovr={50: 1 << 3, 70: 1 << 5}.get(cycle, 0))
     observed = Observed(timeline)
-    reads = {cycle: observed.reads[cycle][0] for cycle in script if script[cycle][0] == "Q"}
+    reads = {cycle - 1: observed.reads[cycle][0] for cycle in script if script[cycle][0] == "Q"}
     assert reads == {52: 0, 53: 0x8, 61: 0x8, 62: 0, 73: 0x20, 82: 0x20}
 
 

@@ -188,14 +188,12 @@ are reported without failing it. The open items are listed in the table.
        section 11). ``top.bandwidth`` reads 58.29 dB in auto mode and 59.85 dB
        with the plant's parameters (``make test T=top.bandwidth``). A smaller
        ``MU`` after acquisition was not tried.
-   * - The estimator does not converge with a reference near Nyquist
-     - In ``top.branch_ref_sat`` (``REF_FREQ`` 0x7D00_0000, timing model) phi
-       ends at its clamp on 10 of 16 sub-ADCs, and the phi mean-square error
-       is 2.9e-3 after 2,400 clocks, with the RTL equal to the model. ``|G_1|``
-       of ``VDF_T_C1`` is 0.84 there against about 3.07 for an exact
-       derivative. Merak-TIADC Estimator, section 10, allows any
-       ``REF_FREQ``, which holds only for the response accuracy of section
-       3.3.
+   * - No top-level test drives a reference term to its saturation limit
+     - ``top.branch_ref_sat`` drove ``u_2`` to its 23-bit limit with
+       ``REF_FREQ`` 0x7D00_0000. That value is now a reference configuration
+       error, so its slots are dropped before ``mk_farrow_est`` uses them and
+       the test checks that nothing updates. A legal reference that
+       saturates ``u_l`` has not been searched for.
    * - The top-level Msigma sweep covers two of its four change pairs at
        every residue
      - ``top.msigma_sweep`` runs 9 to 7 and 63 to 7 at every residue, and 7
@@ -206,9 +204,3 @@ are reported without failing it. The open items are listed in the table.
        top-level tests were added, and 24 minutes on eight cores at commit
        ``01dad1b`` (Merak-TIADC Build and Check Flow, section 10.3). The
        present design, with two soak runs more, was not run on two cores.
-   * - The ``irq`` port is not compared with the model
-     - ``dv/tb/check.py`` compares beats, strobes, DAC words and APB
-       responses, but not ``irq`` cycle by cycle. The port is checked by the
-       ``mk_regs`` unit test for all eight causes, by ``top.backpressure``
-       for the overflow cause, and by ``top.soak*`` against the enabled
-       ``IRQ_STATUS`` bits in the cycle of every read of it.

@@ -10,14 +10,17 @@ from the Interface Specification, the Datapath and Unit Contract, the
 Estimator specification and the Parameter Bank specification. It replays an
 input timeline recorded by the testbench and writes the observation file that
 the RTL must reproduce exactly: every accepted beat with its cycle, the inject
-strobes and DAC word of every cycle, and every APB read and write response.
+strobes, DAC word and ``irq`` of every cycle, and every APB read and write
+response.
 
 The control state advances one cycle at a time. This covers the register
 file, the calibration sequencer and its lead delay line, lane alignment and
 block tags, both parameter banks with their commit schedule, the estimator
 slots and the output FIFO. The sequencer of each cycle is given the register
 values of the cycle before, so its settings apply one clock later than the
-others. The sample values of the signal path are a pure
+others. A read is answered from the state of its setup-phase cycle, the
+cycle before its access phase, so an event or a command pulse in that cycle
+is not seen. The sample values of the signal path are a pure
 function of the block stream, its tags and the bank named in each tag, so
 mk_ogcorr, the six stages and mk_bweq are evaluated afterwards over the whole
 run with NumPy ``int64`` arithmetic. The bank contents of a block are taken
@@ -58,7 +61,10 @@ The model is run from the repository root with the project environment::
 
 Each reset in the timeline starts a new run of the model, whose cycle 0 is the
 cycle after the last ``R`` line of that reset. Nothing is written for cycles
-before the first reset. Output lines carry the testbench's cycle numbers in
+before the first reset. A read with its access phase in cycle 0 has its setup
+phase in the last reset cycle. It returns the reset values after a reset of
+two or more cycles, and after a reset of one cycle the state that the run
+before the reset left. Output lines carry the testbench's cycle numbers in
 hexadecimal and are ordered by cycle, and within a cycle as ``B``, ``I``,
 ``Q``, ``E``. A line that cannot be parsed, a cycle without exactly one ``C``
 line, an APB access during reset and a divider or reciprocal input outside
@@ -178,6 +184,24 @@ The unit-level properties below are checked on the model itself.
    * - Reject interrupt and ``CNT_REJ_INVALID`` for reserved samples of
        invalid blocks
      - ``test_reject_interrupt_on_invalid_blocks``
+   * - Counter, overflow bit and ``irq`` after ``CMD.DISCARD``, and
+       ``CMD.CNT_CLEAR``, read with the setup phase before, in and after the
+       cycle of the event
+     - ``test_fixed_regs.py``
+   * - Read right after a write, first read after resets of one to three
+       cycles, ``irq`` recorded in every cycle
+     - ``test_fixed_regs.py``
+   * - Band rule of ``REF_FREQ`` at its edges and at 20,000 random values
+       against a rational form of ``|F| <= 0.4`` turn
+     - ``test_band_edges``, ``test_band_rule_at_random_values``
+   * - ``STATUS.REF_ERROR`` from the second cycle after the write, interrupt
+       bit 8 on every rise only
+     - ``test_status_follows_the_inject_timeline``,
+       ``test_interrupt_on_every_rise_only``
+   * - Slots under the reference error make no update and no reject count,
+       and the error travels with the lead
+     - ``test_error_slots_update_and_count_nothing``,
+       ``test_error_travels_with_the_lead``
    * - Busy skips after an Msigma change, over-range rejection and its TUSER
        flag, cancellation of updates in flight by a manual load
      - ``test_fixed_estimator.py``

@@ -147,8 +147,12 @@ and of the bit-accurate model.
 
 ``check.py <run_dir>`` runs ``python -m dv.model.replay`` on the timeline and
 compares the expectation with the observation after ordering both by cycle
-and record kind. A single difference fails the test and the first cases are
-printed with the lanes that differ. For target tests it also reads the ideal
+and record kind. The comparison covers every accepted beat, ``cal_inject``,
+``cal_dac_word`` and ``irq`` in every cycle with ``rst_n`` high, and the data
+and ``PSLVERR`` of every APB read and the response of every write. A single
+difference fails the test and the first cases are printed with the lanes that
+differ. A cycle out of reset whose record carries no ``irq`` value fails the
+test as well. For target tests it also reads the ideal
 samples and computes the SNDR of the beats over 65,536 samples, the largest
 interleave spur of a 65,536-point Blackman-Harris spectrum, and the same SNDR
 for the double-precision model. That model runs the NLMS estimator of the
@@ -198,13 +202,13 @@ comments. The records are listed below.
    * - ``B <cycle> <tdata:64> <tuser:10>``
      - observation
      - beat accepted in this cycle
-   * - ``I <cycle> <inject:4> <dac:3>``
+   * - ``I <cycle> <inject:4> <dac:3> <irq:1>``
      - observation
-     - ``cal_inject`` and ``cal_dac_word`` in every cycle with ``rst_n``
+     - ``cal_inject``, ``cal_dac_word`` and ``irq`` in every cycle with ``rst_n``
        high
    * - ``Q <cycle> <addr:3> <rdata:8> <pslverr>``
      - observation
-     - read data of the access phase
+     - read data and PSLVERR returned in the access phase
    * - ``E <cycle> <addr:3> <pslverr>``
      - observation
      - write response
@@ -289,6 +293,16 @@ checks. Each is also compared with the bit-accurate model.
        ``IRQ_STATUS`` write 1 to clear, ``CNT_CLEAR``
      - PSLVERR where section 6.1 fixes it, ``ID`` and ``LATENCY`` unchanged
        by writes, unmapped reads return zero
+   * - ``apb_read_timing``
+     - freeze mode, reads with their setup phase in the cycle after the
+       access phase of a write: ``CMD.DISCARD`` with a backlog,
+       ``CMD.CNT_CLEAR``, ``IRQ_STATUS`` write 1 to clear, two read-write
+       registers; ``CNT_COMMIT`` and ``IRQ_STATUS`` read in every other cycle
+       around two commits each, at both parities; ``CNT_UPDATE`` read in
+       every other cycle in auto mode, at both parities
+     - a read does not see the count, overflow bit or clear of its own
+       setup cycle and sees them from the next read on, the written value
+       is read back at once, ``CNT_COMMIT`` and ``CNT_UPDATE`` never fall
    * - ``mode_change``
      - iteration count, form, Msigma and parameter control changed under
        traffic
@@ -361,11 +375,19 @@ checks. Each is also compared with the bit-accurate model.
    * - ``branch_ref_sat``
      - timing model, six passes abandoned 5 to 261 clocks after their start,
        then ``REF_FREQ`` 0x7D00_0000 (``|G_2|`` about 4.4) and ``REF_AMP``
-       2028, so ``u_2`` saturates on about a quarter of the slots, offsets
-       and gains that keep reserved samples inside full scale
-     - live state read every 400 clocks, ``CNT_UPDATE`` equal to the slots
-       from the end of the pass hold to the freeze within 10 clocks,
-       ``CNT_REJ_OVR`` 0
+       2028, offsets and gains that keep reserved samples inside full scale
+     - ``REF_ERROR`` set, live state read every 400 clocks and unchanged,
+       no estimator update, ``CNT_REJ_OVR`` 0
+   * - ``ref_band``
+     - auto mode converged at ``REF_FREQ`` 0x3400_0000, then 0x6666_6667
+       with a clipping burst and a valid gap, 0x7D00_0000, the band edges
+       0x9999_9999, 0x9999_999A, 0x6666_6666 and 0x6666_6667, and
+       0x3400_0000 again, followed by the same burst and gap;
+       ``IRQ_ENABLE`` holds bit 8 only
+     - ``REF_ERROR`` at every value, ``IRQ_STATUS`` bit 8 and ``irq`` on
+       each rise and not while the error stays, no live parameter, update
+       or reject counter moves during the error, updates resume and the
+       state is converged after it, the burst and gap are counted after it
    * - ``est_lms``, ``est_lms_mu05``
      - LMS at ``MU`` 0.2 and 0.5, Msigma 7, four plant seeds of the target 2
        plant
@@ -387,8 +409,9 @@ checks. Each is also compared with the bit-accurate model.
        a tone at 0.85 pi, two or three resets of one to three clocks under
        traffic, and two auto-mode episodes with ``MU`` 2.125 that end in a
        rollback racing a commit request
-     - ``irq`` equal to the enabled ``IRQ_STATUS`` bits at every read of
-       it, a bank flip within 700 clocks of every commit request,
+     - ``irq`` in the setup cycle of every ``IRQ_STATUS`` read equal to the
+       enabled bits it returns, a bank flip within 700 clocks of every commit
+       request,
        ``CNT_OVERFLOW`` equal to the scoreboard's count
 
 The output FIFO reference takes a block's beat into the FIFO at the end of

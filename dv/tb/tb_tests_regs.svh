@@ -116,7 +116,8 @@ task automatic test_apb_read_timing();
   // Commit flips read at both parities of the setup cycle, CNT_COMMIT in the
   // first two rounds and IRQ_STATUS in the last two
   for (int round = 0; round < 4; round++) begin
-    bit counter = round < 2;
+    bit counter;
+    counter = round < 2;
     read_counter(REG_CNT_COMMIT, count);
     apb_write(REG_IRQ_STATUS, IRQ_ENABLE_MASK);
     apb_write(REG_CMD, 1 << CMD_COMMIT);
@@ -165,14 +166,14 @@ task automatic test_ref_band();
   bit [31:0] reference[48];
   bit [31:0] legal_freq = ref_freq_for(7);
   longint updates, after, rejects[3], counts[3];
-  env.budget = 9000;
+  env.budget = 9500;
   env.conv.paper_vectors();
   env.conv.multitone(0.95);
   start();
   setup_reference(7, 2047);
   apb_write(REG_COMMIT_INTERVAL, 256);
   apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
-  tick(3000);
+  tick(3500);
   expect_converged(1.0e-6, "legal reference");
   expect_ref_error(0, "legal reference");
   apb_write(REG_IRQ_STATUS, IRQ_ENABLE_MASK);

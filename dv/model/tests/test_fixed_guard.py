@@ -125,8 +125,8 @@ class GuardRun:
         for block in range(blocks):
             if block in script:
                 timeline.write(*script[block])
-            elif block in probes:
-                timeline.read(probes[block])
+            elif block - 1 in probes:
+                timeline.read(probes[block - 1])
             timeline.port(codes=codes[block], valid=0 if block in gap_set else 1)
         for k in range(16):
             for word in range(3):
@@ -150,7 +150,7 @@ class GuardRun:
         self.state = np.array(tail[:48]).reshape(16, 3) * LSB
         self.counters = dict(zip(COUNTERS, tail[48:48 + len(COUNTERS)]))
         self.status, self.irq_status = tail[-2:]
-        self.probes = {cycle: value for cycle, value in reads if cycle in probes}
+        self.probes = {cycle - 1: value for cycle, value in reads if cycle - 1 in probes}
         self.beats = {int(line.split()[1]) - 107: int(line.split()[3], 16)
                       for line in lines if line[0] == "B"}
 

@@ -42,7 +42,7 @@ RESET_NAMES = ("CTRL", "MSIGMA", "LEAD", "LANE_DELAY", "MU", "ZETA", "REF_FREQ",
                "TRIM_PHASE", "TRIM_AMP", "COMMIT_INTERVAL", "IRQ_ENABLE", "GUARD_CTRL")
 COMMANDS = ("COMMIT", "DISCARD", "CNT_CLEAR", "OVR_CLEAR")
 INTERRUPTS = ("OVERFLOW", "REJECT", "CLAMP", "COMMIT", "OOB", "ROLLBACK", "BUSY_SKIP",
-              "ACQUIRE")
+              "ACQUIRE", "REF_ERROR")
 
 
 def expected_values():
@@ -59,6 +59,7 @@ def expected_values():
     for name in INTERRUPTS:
         values[f"MK_TIADC_IRQ_{name}"] = 1 << getattr(fr, f"IRQ_{name}")
     values["MK_TIADC_IRQ_ALL"] = fr.IRQ_MASK
+    values["MK_TIADC_STATUS_REF_ERROR"] = 1 << fr.STATUS_REF_ERROR
     values["MK_TIADC_ID_VALUE"] = fr.ID_VALUE
     values["MK_TIADC_LATENCY_VALUE"] = fr.LATENCY_VALUE
     values["MK_TIADC_PAR_MASK"] = fr.PAR_MASK

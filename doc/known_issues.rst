@@ -188,6 +188,12 @@ are reported without failing it. The open items are listed in the table.
        section 11). ``top.bandwidth`` reads 58.29 dB in auto mode and 59.85 dB
        with the plant's parameters (``make test T=top.bandwidth``). A smaller
        ``MU`` after acquisition was not tried.
+   * - The new top-level checks have not been run
+     - The ``irq`` comparison of ``check.py``, ``top.apb_read_timing``,
+       ``top.ref_band`` and the present expectations of
+       ``top.branch_ref_sat`` and ``top.soak*`` have not been run at the top
+       level against the RTL with registered read data and the reference
+       configuration error (Merak-TIADC Verification Plan, section 5).
    * - No top-level test drives a reference term to its saturation limit
      - ``top.branch_ref_sat`` drove ``u_2`` to its 23-bit limit with
        ``REF_FREQ`` 0x7D00_0000. That value is now a reference configuration

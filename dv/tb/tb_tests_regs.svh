@@ -170,7 +170,7 @@ task automatic test_ref_band();
   env.conv.paper_vectors();
   env.conv.multitone(0.95);
   start();
-  setup_reference(7, 2047);
+  setup_reference(7);
   apb_write(REG_COMMIT_INTERVAL, 256);
   apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
   tick(3500);
@@ -207,13 +207,17 @@ task automatic test_ref_band();
   expect_irq_bit(IRQ_REF_ERROR_BIT, 0, "REF_FREQ 0x7D00_0000 after 0x6666_6667");
   expect_state_held(reference, updates, rejects, "REF_FREQ 0x7D00_0000");
 
-  // Band edges, each held for less than the pass hold
+  // Band edges, each held for less than the pass hold. Slots of a legal
+  // value are qualified again, so the reject counters restart from the last
+  // edge.
   foreach (edges[i]) begin
     apb_write(REG_REF_FREQ, edges[i]);
     tick(10);
     expect_ref_error(edge_error[i], $sformatf("REF_FREQ %h", edges[i]));
   end
   expect_irq_bit(IRQ_REF_ERROR_BIT, 1, "error raised again at 0x6666_6667");
+  tick(20);
+  read_reject_counts(rejects);
   tick(PASS_HOLD);
   expect_state_held(reference, updates, rejects, "after the band edges");
 

@@ -188,12 +188,20 @@ are reported without failing it. The open items are listed in the table.
        section 11). ``top.bandwidth`` reads 58.29 dB in auto mode and 59.85 dB
        with the plant's parameters (``make test T=top.bandwidth``). A smaller
        ``MU`` after acquisition was not tried.
-   * - The new top-level checks have not been run
-     - The ``irq`` comparison of ``check.py``, ``top.apb_read_timing``,
-       ``top.ref_band`` and the present expectations of
-       ``top.branch_ref_sat`` and ``top.soak*`` have not been run at the top
-       level against the RTL with registered read data and the reference
-       configuration error (Merak-TIADC Verification Plan, section 5).
+   * - ``STATUS`` read in the last cycle of a reset shows the estimator busy
+     - With the registered read data, ``top.soak`` reads ``STATUS`` as
+       0x0000000C with its setup phase in the last cycle of resets of four
+       and seven cycles, where the Interface Specification, section 6.1,
+       gives the reset value 0x00000008. Every other record of the run equals
+       the model. The RTL or the stated reset value must change.
+   * - The new top-level checks have run once, on part of the suite
+     - ``apb_read_timing``, ``branch_ref_sat``, ``smoke``, ``reset_traffic``,
+       ``apb_access``, ``backpressure`` and ``soak`` ran once against the
+       RTL with registered read data and the reference configuration error,
+       from a build without coverage and without the ``mk_axis_out`` write
+       register. ``ref_band`` equalled the model in every record, and its
+       own checks were corrected after that run and not run again.
+       ``soak_seed2`` and the other tests have not been run on that RTL.
    * - No top-level test drives a reference term to its saturation limit
      - ``top.branch_ref_sat`` drove ``u_2`` to its 23-bit limit with
        ``REF_FREQ`` 0x7D00_0000. That value is now a reference configuration

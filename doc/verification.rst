@@ -662,8 +662,7 @@ The unit testbenches (``dv/unit``) and the model tests all passed in the same
 run. Code coverage is reported in the Merak-TIADC Code Coverage document.
 
 The results above predate the read data of the setup-phase cycle and the
-reference configuration error. The comparison of ``irq`` in every cycle,
-``apb_read_timing``, ``ref_band`` and the present checks of
-``branch_ref_sat`` and ``soak`` have not yet been run at the top level. The
-model tests, ``dv/model/tests/test_fixed_regs.py`` included, pass on the
-model with the register header that carries the new bits.
+reference configuration error. The runs with the comparison of ``irq`` in
+every cycle are listed in the Merak-TIADC Known Issues. The model tests,
+``dv/model/tests/test_fixed_regs.py`` included, pass on the model with the
+register header that carries the new bits.

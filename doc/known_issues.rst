@@ -191,8 +191,8 @@ are reported without failing it. The open items are listed in the table.
    * - ``STATUS`` read in the last cycle of a reset shows the estimator busy
      - With the registered read data, ``top.soak`` reads ``STATUS`` as
        0x0000000C with its setup phase in the last cycle of resets of four
-       and seven cycles, where the Interface Specification, section 6.1,
-       gives the reset value 0x00000008. Every other record of the run equals
+       and seven cycles, where the Interface Specification, sections 6.1
+       and 6.2, gives the reset value 0x00000008. Every other record of the run equals
        the model. The RTL or the stated reset value must change.
    * - The new top-level checks have run once, on part of the suite
      - ``apb_read_timing``, ``branch_ref_sat``, ``smoke``, ``reset_traffic``,

@@ -224,7 +224,10 @@ class tb_env;
         ovr_cal_sample = n;
         rec.note($sformatf("spoiled %0h", n));
         event_samples.push_back(n);
-        reject_samples.push_back(n);
+        // A sample strobed under a reference configuration error is dropped
+        // without a reject flag
+        if (nco_freq_ring[source_slot] <= REF_BAND_HIGH || nco_freq_ring[source_slot] >= REF_BAND_LOW)
+          reject_samples.push_back(n);
       end else if (cal && outlier_rate > 0.0 && plant_rng.uniform() < outlier_rate) begin
         code = 12'(plant_rng.next());
         ovr  = 0;

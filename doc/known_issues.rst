@@ -196,12 +196,15 @@ are reported without failing it. The open items are listed in the table.
        the model. The RTL or the stated reset value must change.
    * - The new top-level checks have run once, on part of the suite
      - ``apb_read_timing``, ``branch_ref_sat``, ``smoke``, ``reset_traffic``,
-       ``apb_access``, ``backpressure`` and ``soak`` ran once against the
+       ``apb_access``, ``backpressure``, ``soak`` and ``ref_band`` ran once against the
        RTL with registered read data and the reference configuration error,
        from a build without coverage and without the ``mk_axis_out`` write
-       register. ``ref_band`` equalled the model in every record, and its
-       own checks were corrected after that run and not run again.
-       ``soak_seed2`` and the other tests have not been run on that RTL.
+       register, together with ``soak_seed2``, ``valid_gap`` and
+       ``bank_commit``. ``ref_band`` and ``soak_seed2`` equalled the model in
+       every record, and their own checks (reject counters across the legal
+       band edges, the reject flag of a spoiled sample strobed under the
+       error) were corrected after that run and not run again. The other
+       tests have not been run on that RTL.
    * - No top-level test drives a reference term to its saturation limit
      - ``top.branch_ref_sat`` drove ``u_2`` to its 23-bit limit with
        ``REF_FREQ`` 0x7D00_0000. That value is now a reference configuration

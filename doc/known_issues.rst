@@ -200,19 +200,6 @@ are reported without failing it. The open items are listed in the table.
        section 11). ``top.bandwidth`` reads 58.29 dB in auto mode and 59.85 dB
        with the plant's parameters (``make test T=top.bandwidth``). A smaller
        ``MU`` after acquisition was not tried.
-   * - ``top.branch_ref_sat`` expects updates from a reference near Nyquist
-     - A ``REF_FREQ`` outside the design band of the subfilters is now a
-       reference configuration error (Merak-TIADC Interface Specification,
-       section 3.4, and Merak-TIADC Estimator, section 10.2), because the
-       responses do not follow the mismatch there and phi ran to its clamp on
-       10 of 16 sub-ADCs at 0x7D00_0000. Its slots update nothing. The test
-       still counts an update for every slot after the pass hold, and the
-       bit-accurate model does not yet drop the slots, so the run fails until
-       both follow the specification. The ``mk_calsched`` unit test checks
-       both band edges on each side, changes in mid-stream and the error
-       through the lead delay line at leads 0, 9 and 63. The bound checkers
-       of mk_calsched and mk_guard assert the error in the line and that no
-       slot under it is accepted, counted or flagged.
    * - ``mk_guard`` misses setup after the reference error change
      - ``make synth-unit UNIT=mk_guard`` on the present RTL gives 63,045
        cells and -46.4 ps of setup slack at the slow corner (2,337 failing
@@ -229,6 +216,29 @@ are reported without failing it. The open items are listed in the table.
        of section 10.2 is checked, so a ``REF_FREQ`` in the band with such a
        step (0, for example) updates with a regressor that has lost rank and
        raises no error.
+   * - ``STATUS`` read in the last cycle of a reset shows the estimator busy
+     - With the registered read data, ``top.soak`` reads ``STATUS`` as
+       0x0000000C with its setup phase in the last cycle of resets of four
+       and seven cycles, where the Interface Specification, sections 6.1
+       and 6.2, gives the reset value 0x00000008. Every other record of the run equals
+       the model. The RTL or the stated reset value must change.
+   * - The new top-level checks have run once, on part of the suite
+     - ``apb_read_timing``, ``branch_ref_sat``, ``smoke``, ``reset_traffic``,
+       ``apb_access``, ``backpressure``, ``soak`` and ``ref_band`` ran once against the
+       RTL with registered read data and the reference configuration error,
+       from a build without coverage and without the ``mk_axis_out`` write
+       register, together with ``soak_seed2``, ``valid_gap`` and
+       ``bank_commit``. ``ref_band`` and ``soak_seed2`` equalled the model in
+       every record, and their own checks (reject counters across the legal
+       band edges, the reject flag of a spoiled sample strobed under the
+       error) were corrected after that run and not run again. The other
+       tests have not been run on that RTL.
+   * - No top-level test drives a reference term to its saturation limit
+     - ``top.branch_ref_sat`` drove ``u_2`` to its 23-bit limit with
+       ``REF_FREQ`` 0x7D00_0000. That value is now a reference configuration
+       error, so its slots are dropped before ``mk_farrow_est`` uses them and
+       the test checks that nothing updates. A legal reference that
+       saturates ``u_l`` has not been searched for.
    * - The top-level Msigma sweep covers two of its four change pairs at
        every residue
      - ``top.msigma_sweep`` runs 9 to 7 and 63 to 7 at every residue, and 7
@@ -239,9 +249,3 @@ are reported without failing it. The open items are listed in the table.
        top-level tests were added, and 24 minutes on eight cores at commit
        ``01dad1b`` (Merak-TIADC Build and Check Flow, section 10.3). The
        present design, with two soak runs more, was not run on two cores.
-   * - The ``irq`` port is not compared with the model
-     - ``dv/tb/check.py`` compares beats, strobes, DAC words and APB
-       responses, but not ``irq`` cycle by cycle. The port is checked by the
-       ``mk_regs`` unit test for all nine causes, by ``top.backpressure``
-       for the overflow cause, and by ``top.soak*`` against the enabled
-       ``IRQ_STATUS`` bits in the cycle of every read of it.

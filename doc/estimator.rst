@@ -976,7 +976,10 @@ below. mk_regs derives the interrupt events from nonzero increments.
 sixteen sub-ADCs directly, so a write at the end of cycle ``t`` shows in cycle
 ``t+1``. ``est_busy`` (``STATUS`` bit 2) is high in every cycle in which a
 slot would be held by a pass (section 3.2) and in cycles ``L+1`` to ``L+17``
-after a load, which contain its sweep (section 5.3). The guard state is read in ``STATUS`` and in three read-only
+after a load, which contain its sweep (section 5.3). It is also high from the
+second cycle of a reset on, because the pass of cycle 0 is pending from the
+first reset edge, so ``STATUS`` reads 0x0000000C after a reset of two or more
+cycles. The guard state is read in ``STATUS`` and in three read-only
 registers of the Interface Specification, section 6.2, each showing its
 register in the cycle of the read, as listed below.
 

@@ -472,7 +472,7 @@ values in hexadecimal.
    * - 0x034
      - ``STATUS``
      - RO
-     - 00000008
+     - 0000000C
      - 0 active bank, 1 commit pending, 2 estimator busy, 3 acquisition,
        4 lead draining, 5 model of the active bank, 6 last good copy valid,
        9:7 step backoff, 10 out of band, 11 reference configuration error

@@ -88,7 +88,7 @@
 #define MK_TIADC_LATENCY_VALUE             0x0000006Bu
 #define MK_TIADC_IRQ_ENABLE_RESET          0x00000000u
 #define MK_TIADC_GUARD_CTRL_RESET          0x00000002u
-#define MK_TIADC_STATUS_RESET              0x00000008u
+#define MK_TIADC_STATUS_RESET              0x0000000Cu
 #define MK_TIADC_RESIDUAL_RESET            0x00800000u
 
 /* -----------------------------------------------------------------------------

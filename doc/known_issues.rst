@@ -200,7 +200,9 @@ are reported without failing it. The open items are listed in the table.
        both band edges on each side, changes in mid-stream and the error
        through the lead delay line at leads 0, 9 and 63. The bound checkers
        of mk_calsched and mk_guard assert the error in the line and that no
-       slot under it is accepted, counted or flagged.
+       slot under it is accepted, counted or flagged. No top-level run was
+       made with the change, because its build was stopped twice by the
+       memory limit of the machine and a third did not finish in time.
    * - ``mk_guard`` misses setup after the reference error change
      - ``make synth-unit UNIT=mk_guard`` on the present RTL gives 63,045
        cells and -46.4 ps of setup slack at the slow corner (2,337 failing

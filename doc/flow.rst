@@ -1014,8 +1014,8 @@ in the session is not counted as an attempt.
      - stopped in detailed routing, not an attempt. Iteration 0 of the router
        took 80 minutes with three threads and left more than 7,400 violations
        at 90 %, although global routing had no overflow at 39 % utilization,
-       so the run could not finish in the session. The cosine table is dense
-       in pins, and a lower utilization is the first change to try.
+       so the run could not finish in the session. Its floorplan has since
+       been changed (section 7.5.1) and the run has not been made again.
    * - ``mk_bweq_lane``, ``mk_nlms_loop``, ``mk_nlms_norm``,
        ``mk_gsi_pass1_slot2``
      - 12,372, 23,008, 39,367, 39,483
@@ -1044,6 +1044,64 @@ and ``mk_bweq`` contain cover only part of each unit, even where every module
 is laid out. Their registers and the logic between the modules (for example
 the bank arrays of ``mk_pbank`` and the estimator state of ``mk_nlms``) have
 no layout run.
+
+7.5.1 Cosine Table Floorplan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both reads of the quarter-wave table in ``mk_cos_lookup`` map to about 7,600
+placed cells, of which 36 are flip-flops and the rest small gates. Of these
+cells 72 % have four to seven pins, and every output bit depends on every
+address bit, so the nets are long for the size of the block (13 um on
+average in a core of 45 um). At the default 40 % utilization and placement density of
+0.55 the gates were packed at up to 26 signal pins per square micron. Global
+routing counts only tracks and found enough, but the detailed router must
+also drop a via from M1 to M2 for nearly every pin. Most of its violations
+were end-of-line rules on M2 between these short landing wires, which is a
+pin access limit and not a lack of tracks.
+
+``syn/pnr/mk_cos_lookup.mk`` therefore sets 25 % utilization, a placement
+density of 0.45 and a padding of two sites on each side of a cell in global
+placement and one site in detailed placement. The RTL and the table are
+unchanged.
+
+The table below compares the two floorplans. Pin density and placement
+density are counted in squares of 2.7 um over the core after detailed
+placement, and the upper rows come from the flow run up to global routing
+(``grt``). The reduced run is a copy of the block that keeps bits 1 and 0 of
+both outputs, which leaves 1,560 placed cells at the pin density of the whole
+block. It was routed with two threads for two iterations.
+
+.. list-table:: mk_cos_lookup floorplans before layout, clock 1875 ps
+   :header-rows: 1
+
+   * - Figure
+     - 40 %, density 0.55, no padding
+     - 25 %, density 0.45, padding 2 and 1 sites
+   * - Core
+     - 45.6 um x 45.4 um
+     - 57.7 um x 57.5 um
+   * - Signal pins per square micron, median and 90th percentile
+     - 19.8 and 24.0
+     - 11.0 and 14.1
+   * - Signal pins per square micron, highest square
+     - 26.6
+     - 16.2
+   * - Placement density, 90th percentile
+     - 0.61
+     - 0.36
+   * - Setup slack at WC after detailed placement
+     - +185.2 ps
+     - +176.4 ps
+   * - Global routing, usage of M2 and M3
+     - 49.0 % and 47.7 %, no overflow
+     - not run
+   * - Reduced run, violations after router iteration 0
+     - 991, of which 749 on M2 (495 end-of-line keep-out)
+     - 712, of which 553 on M2 (345 end-of-line keep-out)
+
+The new floorplan lowers the pin density by about 40 %, for a loss of 9 ps
+of setup slack. Detailed routing of the whole block at the new floorplan has
+not been run.
 
 8. Mutation Testing
 ===================

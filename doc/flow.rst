@@ -1067,9 +1067,10 @@ unchanged.
 The table below compares the two floorplans. Pin density and placement
 density are counted in squares of 2.7 um over the core after detailed
 placement, and the upper rows come from the flow run up to global routing
-(``grt``). The reduced run is a copy of the block that keeps bits 1 and 0 of
-both outputs, which leaves 1,560 placed cells at the pin density of the whole
-block. It was routed with two threads for two iterations.
+(``grt``), with no hold violation at either floorplan. The reduced run is a
+copy of the block that keeps bits 1 and 0 of both outputs, which leaves 1,560
+placed cells at the pin density of the whole block. It was routed with two
+threads.
 
 .. list-table:: mk_cos_lookup floorplans before layout, clock 1875 ps
    :header-rows: 1
@@ -1092,16 +1093,25 @@ block. It was routed with two threads for two iterations.
    * - Setup slack at WC after detailed placement
      - +185.2 ps
      - +176.4 ps
+   * - Setup slack at WC after global routing
+     - +176.0 ps
+     - +179.9 ps
    * - Global routing, usage of M2 and M3
      - 49.0 % and 47.7 %, no overflow
-     - not run
+     - 51.1 % and 49.9 %, no overflow
+   * - Global routing, wire length
+     - 98,778 um
+     - 125,333 um
+   * - CPU time of the pin access step
+     - 196 s
+     - 29 s
    * - Reduced run, violations after router iteration 0
      - 991, of which 749 on M2 (495 end-of-line keep-out)
      - 712, of which 553 on M2 (345 end-of-line keep-out)
 
-The new floorplan lowers the pin density by about 40 %, for a loss of 9 ps
-of setup slack. Detailed routing of the whole block at the new floorplan has
-not been run.
+The new floorplan lowers the pin density by about 40 % for 27 % more wire,
+and the slack after global routing is unchanged. Detailed routing of the
+whole block at the new floorplan has not been run.
 
 8. Mutation Testing
 ===================

@@ -83,6 +83,7 @@ endef
 
 .PHONY: all ci venv lint lint-verilator lint-verilator-top lint-verilator-stage lint-slang lint-verible lint-style format \
         test coeffs-check study elab synth-stage synth synth-unit synth-unit-sta synth-stage-hold synth-glue \
+        synth-glue-netlist synth-glue-sta \
         synth-table pnr mutants-draw mutants \
         coverage formal clean help
 
@@ -101,6 +102,7 @@ ci:
 help:
 	@echo "targets: venv lint format test elab coeffs-check study synth-stage synth pnr"
 	@echo "         synth-unit synth-unit-sta synth-stage-sta synth-stage-hold synth-glue synth-table"
+	@echo "         synth-glue-netlist synth-glue-sta"
 	@echo "         pnr-unit pnr-table"
 	@echo "         mutants-draw mutants coverage formal clean   (ci = lint test elab formal mutants coverage)"
 	@echo "         gate gate-reset gate-reset-break   (outside ci)"
@@ -304,9 +306,10 @@ ORFS_STAGE = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
 
 # run_sta: time a synthesized netlist at one corner and write a report
 #   $(1) flow command, $(2) top module, $(3) report file,
-#   $(4) corner and check (WC setup when empty, or BC hold), $(5) boundary netlist
+#   $(4) corner and check (WC setup when empty, or BC hold), $(5) boundary netlist,
+#   $(6) netlist in place of the flow's own
 define run_sta
-netlist=$$($(1) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v; \
+netlist=$(or $(6),$$($(1) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v); \
 corner=$(or $(word 1,$(4)),WC); \
 libs=$$($(1) print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: *//p"); \
 test -f $$netlist || { echo "ERROR: $$netlist is missing"; exit 1; }; \
@@ -418,9 +421,11 @@ ORFS_UNIT  = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(BUILD)/syn/unit/$(1)) DESIGN_NAME=$(1) \
   SYN_FILE_LIST=rtl/$(1).f $(UNIT_FLOW_VARS)
 ORFS_GLUE  = $(ORFS) DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(abspath $(BUILD)/syn/glue) DESIGN_NAME=mk_top \
+  WORK_HOME=$(abspath $(GLUE_HOME)) DESIGN_NAME=mk_top \
   SYN_FILE_LIST=$(TOP_LIST) SYNTH_BLACKBOXES='$(SYNTH_BOXES)' \
-  VERILOG_FILES='$(abspath rtl/mk_top.v $(BUILD)/syn/glue/boundary.v)'
+  SYNTH_CANONICALIZE_TCL=$(abspath syn/glue/parameters.tcl)
+GLUE_HOME  = $(BUILD)/syn/glue
+GLUE_INPUTS := syn/config.mk syn/glue/parameters.tcl
 
 # Netlists whose ports the glue takes
 unit_netlist  = $(BUILD)/syn/unit/$(1)/results/asap7/$(1)/base/1_2_yosys.v
@@ -444,21 +449,33 @@ synth-unit-sta:
 	@$(call run_sta,$(call ORFS_UNIT,$(UNIT)),$(UNIT),$(BUILD)/syn/unit/$(UNIT)/hold_BC.txt,BC hold)
 	@for report in setup_WC hold_BC; do sed -n '1,/^$$/p' $(BUILD)/syn/unit/$(UNIT)/$$report.txt; done
 
-# mk_top.v alone with every unit as a black box. The ports of each unit come
-# from its netlist, so the glue runs after the units.
+# Glue of mk_top, then its timing against the unit boundaries
 synth-glue:
-	@$(call require_tools,$(YOSYS) $(STA))
-	@$(call require_files,rtl/mk_top.v $(FLOW_HOME)/Makefile)
-	@mkdir -p $(BUILD)/syn/glue
-	@printf '%s\n' +incdir+rtl rtl/mk_top.v > $(BUILD)/syn/glue/mk_top_glue.f
-	@$(call rtl_state,$(BUILD)/syn/glue/mk_top_glue.f,$(BUILD)/syn/glue/rtl_state.txt)
-	$(PYTHON) syn/boundary.py $(BUILD)/syn/glue/boundary.v \
+	@$(MAKE) --no-print-directory synth-glue-netlist
+	@$(MAKE) --no-print-directory synth-glue-sta
+
+# mk_top with every unit a black box. Slang reads the unit sources for their
+# ports and parameters only, so every instance keeps the parameters that its
+# unit declares (the STAGE of each mk_gsi_stage), and the glue needs no unit
+# netlist.
+synth-glue-netlist:
+	@$(call require_tools,$(YOSYS))
+	@$(call require_files,$(TOP_LIST) $(GLUE_INPUTS) $(FLOW_HOME)/Makefile)
+	@$(call synth_netlist,$(ORFS_GLUE),$(TOP_LIST),$(GLUE_HOME),$(GLUE_INPUTS))
+
+# OpenSTA does not read parameter values on instances, so the glue is timed on
+# a copy without them. The boundary flops take the ports of every unit from
+# its netlist, so this step runs after the units and the stage.
+synth-glue-sta:
+	@$(call require_tools,$(STA))
+	$(PYTHON) syn/boundary.py $(GLUE_HOME)/boundary.v \
+	  --glue $$($(ORFS_GLUE) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v \
+	  $(GLUE_HOME)/mk_top_sta.v \
 	  $(foreach unit,$(TOP_UNITS),$(unit)=$(call unit_netlist,$(unit))) \
 	  mk_gsi_stage=$(STAGE_NETLIST)
-	$(ORFS_GLUE) $$($(ORFS_GLUE) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2_yosys.v
-	@$(call run_sta,$(ORFS_GLUE),mk_top,$(BUILD)/syn/glue/setup_WC.txt,,$(BUILD)/syn/glue/boundary.v)
-	@$(call run_sta,$(ORFS_GLUE),mk_top,$(BUILD)/syn/glue/hold_BC.txt,BC hold,$(BUILD)/syn/glue/boundary.v)
-	@for report in setup_WC hold_BC; do sed -n '1,/^$$/p' $(BUILD)/syn/glue/$$report.txt; done
+	@$(call run_sta,$(ORFS_GLUE),mk_top,$(GLUE_HOME)/setup_WC.txt,,$(GLUE_HOME)/boundary.v,$(GLUE_HOME)/mk_top_sta.v)
+	@$(call run_sta,$(ORFS_GLUE),mk_top,$(GLUE_HOME)/hold_BC.txt,BC hold,$(GLUE_HOME)/boundary.v,$(GLUE_HOME)/mk_top_sta.v)
+	@for report in setup_WC hold_BC; do sed -n '1,/^$$/p' $(GLUE_HOME)/$$report.txt; done
 
 # -----------------------------------------------------------------------------
 # make synth

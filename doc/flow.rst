@@ -100,8 +100,13 @@ mutants and coverage, and it is the command that continuous integration runs.
      - fast-corner hold of the netlist that ``synth-stage`` wrote
      - no
    * - ``synth-glue``
-     - ``mk_top.v`` with every unit as a black box, timed against one flop
-       per unit port bit
+     - ``synth-glue-netlist``, then ``synth-glue-sta``
+     - no
+   * - ``synth-glue-netlist``
+     - ``mk_top`` with every unit as a black box that keeps its parameters
+     - no
+   * - ``synth-glue-sta``
+     - timing of the glue netlist against one flop per unit port bit
      - no
    * - ``synth-table``
      - collects the unit figures into ``build/syn/synth_table.txt``
@@ -338,12 +343,23 @@ are listed below.
        and the aGSI unit as modules (``syn/stage/hierarchy.tcl``) and maps
        them with the ABC area script, then ``make synth-stage-hold``
    * - glue of ``mk_top``
-     - ``rtl/mk_top.v`` alone
+     - ``rtl/mk_top.f``, every unit a black box
      - ``make synth-glue``
 
 ``make synth-stage`` also writes the timing of each kept module to
 ``build/syn/stage_modules.txt``. The six stages differ only in the constant
 ``STAGE`` that is written into the tag, so stage 1 stands for all six.
+
+The glue is mapped from the whole file list of ``mk_top`` with every unit
+named as a black box. The slang front end then reads each unit source for
+its ports and parameters but does not elaborate its body. It also puts every
+localparam of the unit, those of ``rtl/mk_defs.vh`` included, on the
+instance. ``syn/glue/parameters.tcl`` removes every instance parameter that
+the unit does not declare in its module header. Each ``mk_gsi_stage``
+instance of the glue netlist therefore carries its ``STAGE`` (with
+``LANE_COUNT``, ``LPF_HALF_LENGTH`` and ``VDF_HALF_LENGTH`` at their
+defaults), and a simulator accepts the netlist. ``make synth-glue-netlist``
+needs no unit netlist and takes seconds.
 
 The steps of ``make synth`` run side by side, at most ``SYNTH_JOBS`` (4) at a
 time, and each writes its output to ``build/syn/log/<step>.log`` with its
@@ -398,7 +414,9 @@ peak. ``mk_bweq`` took 69 min and 0.9 GB in the run of section 6.5.
 A unit or stage netlist is mapped again only when the digest of its inputs
 changes. The digest covers the sources of the file list, every ``rtl/*.vh``,
 the config, the clock period line of the SDC, the flow variables of the run
-and, for the stage, ``syn/stage/hierarchy.tcl``. The flow's own rule, which
+and, for the stage, ``syn/stage/hierarchy.tcl``. The glue digest covers every
+source of ``rtl/mk_top.f`` and ``syn/glue/parameters.tcl``, because the glue
+netlist takes the ports and parameters of the units. The flow's own rule, which
 maps again after any newer file time, is not used, so a source or SDC that was
 touched but not changed leaves the netlist in place. The digest, the commit,
 the number of changed files and the time are kept in ``rtl_state.txt`` next to
@@ -445,7 +463,11 @@ The glue is timed by reading ``build/syn/glue/boundary.v``, which
 DFFHQNx1 on each input bit and one driving each output bit, clocked by the
 unit's ``clk``. The glue paths therefore run from register to register, and
 the top-level ports keep the delays of the SDC. The glue cell count leaves
-the boundary flops out.
+the boundary flops out. The OpenSTA netlist reader does not accept parameter
+values on an instance, so ``syn/boundary.py`` also writes
+``build/syn/glue/mk_top_sta.v``, a copy of the glue netlist without them, and
+the timing reads that copy. ``make synth-glue-sta`` needs every unit netlist
+and the stage netlist.
 
 A black box in a netlist would hide every path through it, so
 ``syn/sta.tcl`` stops when an instance has neither a library cell nor a
@@ -1288,7 +1310,9 @@ flow settings of every unit by the recipe that ``make synth`` uses for its
 ``rtl_state.txt``. A netlist is used only when the digest stored beside it is
 the same. A netlist without a stored digest is used only when no source it
 was built from is newer than it. A missing or different netlist is reported
-as not run and fails the target.
+as not run and fails the target. The glue digest covers every unit source
+(section 6.1), so after any RTL change the glue is mapped again by ``make
+synth-glue-netlist`` before it is simulated.
 
 The cells are simulated with the five behavioral files of the ASAP7 PDK in
 ``$(FLOW_HOME)/platforms/asap7/verilog/stdcell`` (``AO``, ``INVBUF``, ``OA``,
@@ -1316,8 +1340,12 @@ netlist no longer has. It adds the cell models and the netlists and builds
 with the flags of ``make test`` without coverage, plus ``--timescale
 1ns/1ps`` for the netlists, which carry no timescale, and ``-CFLAGS -O0``.
 Without C++ optimization a build of the testbench with one netlist took 9 to
-14 minutes in the runs below, against 31 to 47 minutes at ``-Os`` in an
-earlier session, and a test runs for less than a minute. Each test of
+14 minutes in an earlier session, against 31 to 47 minutes at ``-Os``, and a
+test runs for less than a minute. Verilator keeps the whole design in memory
+while its ``--build`` step runs the compiler, so ``gate.py`` runs Verilator
+without it and then the generated makefile (``compile.log``). The peak
+memory of a build is therefore that of Verilator alone or of the largest
+compiler process, whichever is larger. Each test of
 ``GATE_TESTS`` (``smoke`` and ``mode_change``) then runs and is checked by
 ``dv/tb/check.py`` as in ``make test``, so every beat, strobe, DAC word and
 APB response is compared with the bit-accurate model.
@@ -1336,8 +1364,8 @@ below.
    * - ``mk_<unit>``
      - the unit netlist, in place of every instance of the unit
    * - ``glue``
-     - the netlist of ``mk_top``, which holds only the unit instances and
-       their wires
+     - the netlist of ``mk_top``, which holds only the unit instances, the
+       parameters of the stage instances and their wires
    * - ``stage.top``
      - the own module of the stage netlist (20,054 cells) in stage 1, with
        its kept modules in RTL

@@ -11,6 +11,7 @@ of mk_top is synthesized with these modules as black boxes, and OpenSTA then
 times the glue from register to register.
 """
 
+import argparse
 import re
 import sys
 from pathlib import Path
@@ -75,12 +76,29 @@ def write_module(unit, ports):
     return "\n".join(lines) + "\n", count
 
 
+# Yosys writes the parameters of a black-box instance as "name #(...) instance (".
+INSTANCE_PARAMETERS = re.compile(r"[ \t]*#\(\n(?:[ \t]*\.\w+\([^()\n]*\),?\n)*[ \t]*\)(?=[ \t]+\S+[ \t]*\()")
+
+
+def strip_parameters(source, target):
+    """Copy a glue netlist without parameter values on its instances."""
+    text, count = INSTANCE_PARAMETERS.subn("", Path(source).read_text(errors="replace"))
+    if "#(" in text:
+        raise SystemExit(f"ERROR: {source} has a parameter block that cannot be read")
+    Path(target).write_text(text)
+    return count
+
+
 def main():
-    if len(sys.argv) < 3:
-        print("usage: boundary.py <output .v> <unit>=<netlist> [...]")
-        return 1
+    parser = argparse.ArgumentParser(description="Boundary flops of the units of mk_top")
+    parser.add_argument("output", help="boundary netlist to write")
+    parser.add_argument("units", nargs="+", metavar="unit=netlist")
+    parser.add_argument("--glue", nargs=2, metavar=("NETLIST", "COPY"),
+                        help="also copy the glue netlist for OpenSTA without instance parameters")
+    args = parser.parse_args()
+
     modules = ["// Boundary flops of the units of mk_top, written by syn/boundary.py\n"]
-    for item in sys.argv[2:]:
+    for item in args.units:
         unit, _, netlist = item.partition("=")
         if not Path(netlist).is_file():
             print(f"ERROR: {netlist} is missing")
@@ -88,7 +106,15 @@ def main():
         module, count = write_module(unit, read_ports(netlist, unit))
         modules.append(module)
         print(f"{unit:16} {count:6} boundary flops")
-    Path(sys.argv[1]).write_text("\n".join(modules))
+    Path(args.output).write_text("\n".join(modules))
+
+    if args.glue:
+        source, target = args.glue
+        if not Path(source).is_file():
+            print(f"ERROR: {source} is missing")
+            return 1
+        count = strip_parameters(source, target)
+        print(f"{'glue':16} {count:6} instances without parameters in {target}")
     return 0
 
 

@@ -37,8 +37,7 @@ define gate_state
 mkdir -p $(GATE_BUILD)/state; \
 $(foreach unit,$(TOP_UNITS),$(call rtl_state,rtl/$(unit).f,$(GATE_BUILD)/state/$(unit).txt,syn/config.mk,$(UNIT_FLOW_VARS));) \
 $(call rtl_state,$(STAGE_LIST),$(GATE_BUILD)/state/mk_gsi_stage.txt,syn/config.mk syn/stage/hierarchy.tcl,$(STAGE_FLOW_VARS)); \
-printf '%s\n' +incdir+rtl rtl/mk_top.v > $(GATE_BUILD)/state/mk_top_glue.f; \
-$(call rtl_state,$(GATE_BUILD)/state/mk_top_glue.f,$(GATE_BUILD)/state/mk_top.txt)
+$(call rtl_state,$(TOP_LIST),$(GATE_BUILD)/state/mk_top.txt,$(GLUE_INPUTS))
 endef
 
 .PHONY: gate gate-reset gate-reset-break

@@ -97,11 +97,9 @@ def default_netlist(syn, unit):
 
 def unit_sources(unit):
     """RTL files and headers that a unit netlist was built from."""
-    if unit == "glue":
-        files = [ROOT / "rtl/mk_top.v"]
-    else:
-        files = [ROOT / line.strip() for line in (ROOT / f"rtl/{unit}.f").read_text().splitlines()
-                 if re.fullmatch(r"rtl/\S+\.v", line.strip())]
+    file_list = ROOT / f"rtl/{module_of(unit)}.f"
+    files = [ROOT / line.strip() for line in file_list.read_text().splitlines()
+             if re.fullmatch(r"rtl/\S+\.v", line.strip())]
     pending = list(files)
     while pending:
         text = pending.pop().read_text(errors="replace")
@@ -416,7 +414,10 @@ def sim_build(args, name, netlists, tests, replacements=()):
 
     row = {"modules": sorted(gate_modules), "tests": {},
            "flops": "PDK primitives" if args.pdk_flops else str(runner.rel(VERILATOR_FLOP_MODEL))}
-    command = ["verilator"] + runner.VERILATOR_FLAGS + GATE_CXX_FLAGS + [
+    # Verilator holds the whole design in memory while its --build step runs
+    # the compiler, so verilation and the C++ build run as two steps.
+    flags = [flag for flag in runner.VERILATOR_FLAGS if flag != "--binary"] + ["--main", "--exe"]
+    command = ["verilator"] + flags + GATE_CXX_FLAGS + [
         "--timescale", "1ns/1ps",
         "--top-module", "tb_top",
         "--Mdir", str(directory / "obj"),
@@ -424,10 +425,21 @@ def sim_build(args, name, netlists, tests, replacements=()):
         "-f", str(file_list),
     ]
     code, seconds, peak = run_timed(command, directory / "build.log", args.build_timeout)
+    row["verilate_s"] = round(seconds, 1)
+    row["verilate_mb"] = round(peak / 1024)
+    if code == 0:
+        compile_command = ["make", "-C", str(directory / "obj"), "-f", "Vtb_top.mk", "-j", "2"]
+        code, compile_seconds, compile_peak = run_timed(compile_command, directory / "compile.log",
+                                                        args.build_timeout)
+        seconds += compile_seconds
+        peak = max(peak, compile_peak)
+        row["compile_s"] = round(compile_seconds, 1)
+        row["compile_mb"] = round(compile_peak / 1024)
     row["build_s"] = round(seconds, 1)
     row["build_mb"] = round(peak / 1024)
     if code != 0:
-        row["build"] = "timeout" if code is None else f"failed, see {runner.rel(directory / 'build.log')}"
+        log = directory / ("compile.log" if "compile_s" in row else "build.log")
+        row["build"] = "timeout" if code is None else f"failed, see {runner.rel(log)}"
         for test_name in tests:
             row["tests"][test_name] = "not run"
         return row
@@ -660,7 +672,8 @@ def reset_plusargs(args):
 # Top-level outputs that must be known after reset, all driven by unit outputs
 TOP_CONTROL = ["m_axis_tvalid", "m_axis_tuser", "cal_inject", "irq", "s_apb_pready",
                "s_apb_pslverr"]
-GLUE_INSTANCE = re.compile(r"^\s*(mk_\w+)\s+(\\\S+|\w+)\s*\((.*?)\n\s*\);", re.S | re.M)
+GLUE_INSTANCE = re.compile(r"^\s*(mk_\w+)\s+(?:#\(\n.*?\n\s*\)\s+)?(\\\S+|\w+)\s*\((.*?)\n\s*\);",
+                           re.S | re.M)
 GLUE_PIN = re.compile(r"\.(\w+)\((.*?)\)(?=,\n|\n)", re.S)
 GLUE_DECLARATION = re.compile(r"^\s*(input|output|wire)\s*(?:\[(\d+):(\d+)\])?\s*(\\\S+|\w+)\s*;", re.M)
 

@@ -1461,15 +1461,71 @@ loop first, and passes only when the check fails on that copy.
 11.4 Results
 ------------
 
-The results below were measured by ``make gate`` and ``make gate-reset`` on
-the netlists of one ``make synth`` run of the committed RTL, with
-``mk_axis_out`` synthesized again after its ``TUSER`` reset change, on a
-machine shared with layout runs and other builds. The memory is the peak of
-the Verilator process. Rows marked as an earlier run come from the netlists
-of ``make synth-unit`` that are identical to these files, built with the
-PDK flop primitives and ``-Os``.
+The runs of the present flow are listed first. Each netlist is named by the
+digest that the flow stores beside it in ``netlist_digest.txt``, and both
+tests ran with seed 1 (``make gate GATE_UNITS=<entry>``). The machine was
+shared with other top-level builds and layout runs at a load average of 40
+to 50, and its 24 GB were often used up.
 
-.. list-table:: Gate-level results
+.. list-table:: Gate-level runs of the present flow
+   :header-rows: 1
+
+   * - Netlist
+     - Digest
+     - Verilator build
+     - ``top.smoke``
+     - ``top.mode_change``
+   * - glue of ``mk_top``
+     - ``5100945df3``
+     - Verilator 660 s and 2.5 GB, C++ 546 s and 2.1 GB
+     - exact match, 3,215 records
+     - exact match, 3,110 records
+   * - ``mk_farrow_est``
+     - ``6c7a8acb35``
+     - not run, no time left after the glue
+     - not run
+     - not run
+   * - ``mk_nlms``, ``mk_bweq``
+     - none
+     - not mapped, no time left for their synthesis
+     - not run
+     - not run
+   * - stage, aGSI and Pass 1 slots 0 and 1
+     - none
+     - not mapped, the stage synthesis (about 48 min and 6 GB) could not
+       finish in the time left
+     - not run
+     - not run
+
+The notes below go with the table.
+
+* The glue run takes every unit in RTL. Its six stage instances carry
+  ``STAGE`` 1 to 6, and the beats of the 3, 5 and 2 iteration phases of
+  ``top.mode_change``, which differed with the glue netlist of the earlier
+  flow, now match.
+* Five earlier builds of the glue entry were ended by the kernel (signal 9)
+  after 336 to 1,554 s, each at 2.5 GB, when the available memory of the
+  machine fell below 0.5 GB.
+* ``make synth-unit UNIT=mk_farrow_est`` took 1 h 35 min of wall clock at 22 %
+  CPU and 0.6 GB under that load, against 30 min in section 6.5. Its
+  netlist has 123,955 cells, +2.5 ps of setup slack and +36.7 ps of hold
+  slack, as in section 6.5. Only one synthesis ran at a time.
+* ``make synth-glue-sta`` was not run, because it needs every unit netlist
+  and the stage netlist.
+* The ``mk_regs``, ``mk_axis_out``, ``mk_calsched``, ``mk_ingest``,
+  ``mk_guard`` and ``mk_top`` RTL changes after these runs, so no gate run
+  was made on those units. The digest check refuses their netlists, and the
+  glue netlist, until they are mapped again.
+
+The table below holds the runs of an earlier flow. They were measured by
+``make gate`` and ``make gate-reset`` on the netlists of one ``make synth``
+run of the RTL of that time, with ``mk_axis_out`` synthesized again after
+its ``TUSER`` reset change. The memory is the peak of the Verilator process.
+Rows marked as an earlier run come from the netlists of ``make synth-unit``
+that are identical to these files, built with the PDK flop primitives and
+``-Os``.
+
+.. list-table:: Gate-level results of the earlier flow
    :header-rows: 1
 
    * - Netlist
@@ -1564,14 +1620,13 @@ PDK flop primitives and ``-Os``.
 run of all netlists was stopped for lack of memory beside other jobs. The
 notes below go with the table.
 
-* The glue netlist instantiates the six stages without the ``STAGE``
-  parameter, because ``make synth-glue`` maps ``mk_top`` with the units as
-  black boxes. Every stage then runs as stage 1, so with one to five
-  iterations the stages above the count are not bypassed. In
-  ``top.mode_change`` exactly the beats of the 3, 5 and 2 iteration phases
-  differ, by one LSB at reconstructed lanes. The same holds for any design
-  assembled from the ``make synth`` netlists, which have a stage netlist for
-  ``STAGE`` 1 only.
+* The glue netlist of the earlier flow instantiated the six stages without
+  the ``STAGE`` parameter, because the black boxes were read from
+  ``boundary.v``, which declares no parameters. Every stage then ran as
+  stage 1, so with one to five iterations the stages above the count were
+  not bypassed. In ``top.mode_change`` exactly the beats of the 3, 5 and 2
+  iteration phases differed, by one LSB at reconstructed lanes. The present
+  glue flow (section 6.1) keeps the parameter.
 * The glue build reused the Verilator output of an attempt that was stopped
   for lack of memory during its C++ build, so its time is that of the C++
   build alone (142 s).

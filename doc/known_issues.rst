@@ -135,22 +135,23 @@ are reported without failing it. The open items are listed in the table.
        ``top.mode_change`` with the ``mk_ingest``, ``mk_calsched``,
        ``mk_ogcorr``, ``mk_regs``, ``mk_pbank`` and ``mk_guard`` netlists,
        the stage's own module and its Pass 1 slot 2 and Pass 2 lane modules,
-       and in ``top.smoke`` with the ``mk_axis_out`` netlist. The
-       ``mk_farrow_est``, ``mk_nlms`` and ``mk_bweq`` netlists, the aGSI
-       module and Pass 1 slots 0 and 1 were not run, because layout runs
-       and other builds held the memory of the machine (Merak-TIADC Build
-       and Check Flow, section 11.4). ``make gate-reset`` passed every
-       netlist. The ``mk_ingest``, ``mk_nlms`` and ``mk_farrow_est`` RTL
-       changed after these runs (ingest codes reset with their tag, the
-       estimator schedule), and their netlists were not simulated again.
-   * - The glue netlist runs every stage as stage 1
-     - ``make synth-glue`` maps ``mk_top`` with the units as black boxes and
-       drops the ``STAGE`` parameter of the six stage instances, and ``make
-       synth`` has a stage netlist for ``STAGE`` 1 only. In ``make gate``
-       with the glue netlist, ``top.mode_change`` differs from the model in
-       339 beats, one LSB at reconstructed lanes, in exactly the phases with
-       3, 5 and 2 iterations, where stages above the count must be
-       bypassed. ``top.smoke`` (six iterations) matches.
+       and in ``top.smoke`` with the ``mk_axis_out`` netlist, all from the
+       RTL of an earlier flow. Of the present flow only the glue netlist was
+       simulated (Merak-TIADC Build and Check Flow, section 11.4). The
+       ``mk_farrow_est`` netlist was mapped again but not simulated, and the
+       ``mk_nlms`` and ``mk_bweq`` netlists, the aGSI module and Pass 1
+       slots 0 and 1 were not mapped, because the shared machine ran out of
+       memory and time. ``make gate-reset`` passed every netlist of the
+       earlier flow. The ``mk_regs``, ``mk_axis_out``, ``mk_calsched``,
+       ``mk_ingest``, ``mk_guard`` and ``mk_top`` RTL changes after these
+       runs, so their netlists and the glue must be mapped and simulated
+       again.
+   * - Stages 2 to 6 run in RTL in every gate-level run
+     - ``make synth`` maps the stage for ``STAGE`` 1 only, so ``make gate``
+       places stage netlist parts in stage 1 and keeps the other five stages
+       in RTL. The glue netlist carries the ``STAGE`` of each stage instance,
+       and a stage netlist, which has no parameter, cannot be placed in its
+       stead.
    * - The PDK flop primitive is mis-scheduled under Verilator 5.052
      - With the primitive, the ``mk_pbank`` netlist wrote its bank entries
        one item late under Verilator (``top.smoke`` 1,357 beats differ) while

@@ -1482,7 +1482,8 @@ to 50, and its 24 GB were often used up.
      - exact match, 3,110 records
    * - ``mk_farrow_est``
      - ``6c7a8acb35``
-     - not run, no time left after the glue
+     - stopped at the end of the session, still in Verilator after 20 min
+       at 5.1 GB
      - not run
      - not run
    * - ``mk_nlms``, ``mk_bweq``

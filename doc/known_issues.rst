@@ -138,7 +138,8 @@ are reported without failing it. The open items are listed in the table.
        and in ``top.smoke`` with the ``mk_axis_out`` netlist, all from the
        RTL of an earlier flow. Of the present flow only the glue netlist was
        simulated (Merak-TIADC Build and Check Flow, section 11.4). The
-       ``mk_farrow_est`` netlist was mapped again but not simulated, and the
+       ``mk_farrow_est`` netlist was mapped again, and its build was stopped
+       unfinished at the end of the session. The
        ``mk_nlms`` and ``mk_bweq`` netlists, the aGSI module and Pass 1
        slots 0 and 1 were not mapped, because the shared machine ran out of
        memory and time. ``make gate-reset`` passed every netlist of the

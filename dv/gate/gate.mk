@@ -24,9 +24,10 @@ GATE_TESTS    ?= smoke mode_change
 # unit=path pairs for netlists other than those of make synth, for example
 # the final netlist of a layout
 GATE_NETLISTS ?=
-# Unit and output port whose reset gate gate-reset-break takes out
-GATE_BREAK_UNIT ?= mk_ingest
-GATE_BREAK_PORT ?= ovr_sticky[0]
+# Reset lengths of make gate-reset, one run of each netlist for each
+GATE_RESET_CYCLES ?= 1 4
+# Rows of dv/gate/reset_breaks.txt that gate-reset-break runs, or all
+GATE_BREAKS   ?= all
 
 GATE_ARGS = --build $(GATE_BUILD) --syn $(BUILD)/syn --state $(GATE_BUILD)/state \
   --cells $(GATE_CELLS) $(foreach pair,$(GATE_NETLISTS),--netlist $(pair))
@@ -52,15 +53,20 @@ gate: $(VENV_STAMP)
 	$(TIME) $(VENV_PYTHON) $(GATE_SCRIPT) sim $(GATE_ARGS) --units '$(GATE_UNITS)' \
 	  --tests '$(GATE_TESTS)' --python $(VENV_PYTHON) --seed $(SEED)
 
-# Icarus from X, each unit netlist alone, control outputs known after reset
+# Icarus from X, each unit netlist alone, valid inputs rising over unknown
+# data after reset, control outputs known in every cycle
 gate-reset:
 	@$(call require_tools,iverilog vvp)
 	@$(call require_files,$(GATE_SCRIPT) dv/gate/tb_gate_reset.v dv/gate/reset_ports.txt)
 	@$(call gate_state)
-	$(TIME) $(PYTHON) $(GATE_SCRIPT) reset $(GATE_ARGS) --units '$(GATE_RESET_UNITS)'
+	$(TIME) $(PYTHON) $(GATE_SCRIPT) reset $(GATE_ARGS) --units '$(GATE_RESET_UNITS)' \
+	  --reset-cycles '$(GATE_RESET_CYCLES)' --seed $(SEED)
 
-# The reset check on a scratch netlist with one reset taken out must fail.
+# The reset check on scratch netlists, each with one reset taken out, must fail.
 gate-reset-break:
 	@$(call require_tools,iverilog vvp)
+	@$(call require_files,$(GATE_SCRIPT) dv/gate/tb_gate_reset.v dv/gate/reset_ports.txt \
+	  dv/gate/reset_breaks.txt)
 	@$(call gate_state)
-	$(PYTHON) $(GATE_SCRIPT) break $(GATE_ARGS) --units $(GATE_BREAK_UNIT) --port '$(GATE_BREAK_PORT)'
+	$(TIME) $(PYTHON) $(GATE_SCRIPT) break $(GATE_ARGS) --breaks '$(GATE_BREAKS)' \
+	  --reset-cycles '$(GATE_RESET_CYCLES)' --seed $(SEED)

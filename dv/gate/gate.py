@@ -9,11 +9,12 @@ sim    Verilator, tb_top with unit netlists in place of their RTL, each
        dv/tb/check.py. A stage part takes one kept module of the stage
        netlist, or the stage's own module, into stage 1.
 reset  Icarus, each unit netlist alone from X, every flop and macro word
-       unknown. The outputs named in dv/gate/reset_ports.txt must be known
-       in every cycle after reset. The stage runs with its kept modules as X
-       sources, and the glue is checked for its wiring.
-break  the reset check on a scratch copy of a netlist with the reset of one
-       flop taken out, which must fail.
+       unknown. After reset the valid inputs rise over unknown data, and the
+       outputs that dv/gate/reset_ports.txt marks as control must be known in
+       every cycle. The stage runs with its kept modules as X sources, and the
+       glue is checked for its wiring.
+break  the reset check on scratch copies of netlists, each with the reset of
+       one flop of dv/gate/reset_breaks.txt taken out, which it must fail.
 """
 
 import argparse
@@ -23,6 +24,7 @@ import re
 import shlex
 import sys
 import time
+from dataclasses import dataclass
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -34,6 +36,7 @@ import run_tests as runner  # noqa: E402
 TOP_FILES = ROOT / "dv/tb/files.f"
 RESET_BENCH = ROOT / "dv/gate/tb_gate_reset.v"
 PORT_ROLES = ROOT / "dv/gate/reset_ports.txt"
+BREAK_TABLE = ROOT / "dv/gate/reset_breaks.txt"
 MACRO_MODEL = ROOT / "dv/sim_models/fakeregfile_64x64.v"
 VERILATOR_FLOP_MODEL = ROOT / "dv/gate/asap7_dff_verilator.v"
 SEQ_FILE = "asap7sc7p5t_SEQ_RVT_TT_220101.v"
@@ -530,43 +533,319 @@ def write_results(path, rows):
 # -----------------------------------------------------------------------------
 # Icarus X-start reset check
 # -----------------------------------------------------------------------------
+OUTPUT_ROLES = ("check", "apb")
+DRIVEN_ROLES = ("valid", "strobe", "config", "known", "sample", "apb")
+PORT_SPEC = re.compile(r"([A-Za-z_]\w*)(?:\[(\d+)(?::(\d+))?\])?$")
+VALUES = re.compile(r"(\d+)\.\.(\d+)(?::(\d+))?$")
+REGISTER = re.compile(r"^localparam\s+\[11:0\]\s+REG_(\w+)\s*=\s*12'h([0-9A-Fa-f]+)\s*;", re.M)
+APB_INPUTS = ("s_apb_psel", "s_apb_penable", "s_apb_pwrite", "s_apb_paddr", "s_apb_pwdata",
+              "s_apb_pstrb", "s_apb_pprot")
+
+
+@dataclass
+class Role:
+    unit: str
+    role: str
+    port: str
+    msb: int = None
+    lsb: int = None
+    source: str = None
+    when: str = None
+    values: tuple = None
+    start: int = None
+    reason: str = ""
+    line: int = 0
+
+    def bits(self, width):
+        return list(range(width)) if self.msb is None else list(range(self.lsb, self.msb + 1))
+
+    def target(self):
+        if self.msb is None:
+            return self.port
+        return f"{self.port}[{self.msb}]" if self.msb == self.lsb else \
+            f"{self.port}[{self.msb}:{self.lsb}]"
+
+
+def parse_port(text, where):
+    match = PORT_SPEC.match(text)
+    if not match:
+        raise GateError(f"{where}: cannot read the port {text!r}")
+    name, high, low = match.groups()
+    if high is None:
+        return name, None, None
+    high = int(high)
+    low = int(low) if low is not None else high
+    if low > high:
+        raise GateError(f"{where}: bit range {text!r} is not [msb:lsb]")
+    return name, high, low
+
+
 def read_roles():
-    """{unit: [(role, port, bit or None, source)]} from reset_ports.txt, checked for sources."""
+    """({unit: [Role]}, {unit: cycles}) from reset_ports.txt, with every source checked."""
     roles = {}
-    for number, line in enumerate(PORT_ROLES.read_text().splitlines(), 1):
-        line = line.split("#", 1)[0].strip()
-        if not line:
+    cycles = {}
+    for number, text in enumerate(PORT_ROLES.read_text().splitlines(), 1):
+        text = text.split("#", 1)[0].strip()
+        if not text:
             continue
-        fields = line.split()
-        if len(fields) not in (3, 4) or fields[1] not in ("check", "idle", "known"):
-            raise GateError(f"{runner.rel(PORT_ROLES)}:{number}: cannot read {line!r}")
-        unit, role, port = fields[:3]
-        source = fields[3] if len(fields) == 4 else None
-        if (role == "check") == (source is not None):
-            raise GateError(f"{runner.rel(PORT_ROLES)}:{number}: an input names its source, "
-                            f"a checked output none")
-        match = re.fullmatch(r"(\w+)(?:\[(\d+)\])?", port)
-        roles.setdefault(unit, []).append((role, match.group(1),
-                                           int(match.group(2)) if match.group(2) else None, source))
-    checked = {f"{unit}.{port}" + (f"[{bit}]" if bit is not None else "")
-               for unit, rows in roles.items() for role, port, bit, _ in rows if role == "check"}
+        where = f"{runner.rel(PORT_ROLES)}:{number}"
+        fields = text.split()
+        if len(fields) < 3:
+            raise GateError(f"{where}: cannot read {text!r}")
+        unit, role = fields[:2]
+        if role == "cycles":
+            if len(fields) != 3 or not fields[2].isdigit():
+                raise GateError(f"{where}: cycles takes one number")
+            cycles[unit] = int(fields[2])
+            continue
+        port, msb, lsb = parse_port(fields[2], where)
+        row = Role(unit, role, port, msb, lsb, line=number)
+        rest = fields[3:]
+        if role == "data":
+            if not rest:
+                raise GateError(f"{where}: a data row gives its reason")
+            row.reason = " ".join(rest)
+        elif role == "check" or role in DRIVEN_ROLES:
+            # An apb row without a source is the read data output.
+            if role != "check" and not (role == "apb" and not rest):
+                if not rest:
+                    raise GateError(f"{where}: an input names its source")
+                row.source = rest.pop(0)
+            while rest:
+                word = rest.pop(0)
+                if word == "when" and rest and role in ("check", "known"):
+                    row.when = rest.pop(0)
+                elif word.startswith("=") and role == "config":
+                    try:
+                        row.start = int(word[1:], 0)
+                    except ValueError:
+                        raise GateError(f"{where}: cannot read the reset value {word!r}")
+                elif VALUES.match(word) and role == "config":
+                    low, high, step = VALUES.match(word).groups()
+                    row.values = (int(low), int(high), int(step or 1))
+                else:
+                    raise GateError(f"{where}: cannot read {word!r}")
+        else:
+            raise GateError(f"{where}: unknown role {role!r}")
+        roles.setdefault(unit, []).append(row)
+
+    def covered(unit, port, bits, qualified):
+        rows = [r for r in roles.get(unit, []) if r.port == port and r.role == "check"
+                and (qualified or r.when is None)]
+        if any(r.msb is None for r in rows):
+            return True
+        if bits is None:
+            return False
+        return all(any(r.lsb <= bit <= r.msb for r in rows) for bit in bits)
+
     for unit, rows in roles.items():
-        for role, port, _, source in rows:
-            if source not in (None, "top") and source not in checked:
-                raise GateError(f"{unit}.{port}: source {source} is not a checked output")
-    return roles
+        for row in rows:
+            if row.role == "sample" and row.source == "top":
+                raise GateError(f"{unit}.{row.port}: a sample row names a unit output")
+            if row.source in (None, "top"):
+                continue
+            source = re.fullmatch(r"(\w+)\.(\w+(?:\[\d+(?::\d+)?\])?)", row.source)
+            if not source:
+                raise GateError(f"{unit}.{row.port}: cannot read the source {row.source}")
+            name, high, low = parse_port(source.group(2), f"{unit}.{row.port}")
+            bits = None if high is None else list(range(low, high + 1))
+            if row.role == "sample":
+                if not any(r.port == name for r in roles.get(source.group(1), [])):
+                    raise GateError(f"{unit}.{row.port}: source {row.source} has no row")
+            elif not covered(source.group(1), name, bits, row.when is not None):
+                raise GateError(f"{unit}.{row.port}: source {row.source} is not a checked output")
+    return roles, cycles
+
+
+def register_map():
+    """[(name, address)] of the register map in rtl/mk_defs.vh."""
+    text = (ROOT / "rtl/mk_defs.vh").read_text()
+    found = [(name, int(value, 16)) for name, value in REGISTER.findall(text)]
+    if not found:
+        raise GateError("no register offsets in rtl/mk_defs.vh")
+    return found
+
+
+def random_value(size, values=None):
+    if values:
+        low, high, step = values
+        count = (high - low) // step + 1
+        return f"({low} + {step} * (($random(seed) & 32'h7fff_ffff) % {count}))"
+    words = (size + 31) // 32
+    return "{" + ", ".join(["$random(seed)"] * words) + "}"
+
+
+def check_coverage(unit, ports, rows):
+    """Every port bit except clk and rst_n has exactly one row of a role fitting its direction."""
+    declared = {name: (direction, msb, lsb) for direction, name, msb, lsb in ports}
+    seen = {}
+    for row in rows:
+        if row.port not in declared:
+            raise GateError(f"line {row.line}: {unit} netlist has no port {row.port}")
+        direction, msb, lsb = declared[row.port]
+        width = abs(msb - lsb) + 1 if msb is not None else 1
+        if row.msb is not None and row.msb >= width:
+            raise GateError(f"line {row.line}: {row.target()} is outside the {width}-bit port")
+        if direction == "input" and row.role not in DRIVEN_ROLES + ("data",):
+            raise GateError(f"line {row.line}: input {row.port} has the output role {row.role}")
+        if direction == "output" and row.role not in OUTPUT_ROLES + ("data",):
+            raise GateError(f"line {row.line}: output {row.port} has the input role {row.role}")
+        if row.when and row.when not in declared:
+            raise GateError(f"line {row.line}: {unit} has no port {row.when}")
+        for bit in row.bits(width):
+            if (row.port, bit) in seen:
+                raise GateError(f"line {row.line}: {row.port}[{bit}] has a row already")
+            seen[(row.port, bit)] = row
+    missing = [f"{name}" for direction, name, msb, lsb in ports if name not in ("clk", "rst_n")
+               and any((name, bit) not in seen
+                       for bit in range(abs(msb - lsb) + 1 if msb is not None else 1))]
+    if missing:
+        raise GateError(f"{unit} ports without a row in {runner.rel(PORT_ROLES)}: "
+                        f"{', '.join(missing)}")
+
+
+def groups(row, width, when_width):
+    """(target, bit of the when port) pairs of a qualified row, one group per valid bit."""
+    bits = row.bits(width)
+    if len(bits) % when_width:
+        raise GateError(f"line {row.line}: {len(bits)} bits of {row.port} do not split into "
+                        f"{when_width} groups of {row.when}")
+    size = len(bits) // when_width
+    low = bits[0]
+    if when_width == 1:
+        return [(row.target(), None)]
+    return [(f"{row.port}[{low + (index + 1) * size - 1}:{low + index * size}]", index)
+            for index in range(when_width)]
 
 
 def hierarchical(name):
     return f"dut.{name} " if name.startswith("\\") else f"dut.{name}"
 
 
+def apb_include(declared):
+    """APB master: a read of every register after reset, then random transfers."""
+    missing = [name for name in APB_INPUTS + ("s_apb_pready", "s_apb_prdata")
+               if name not in declared]
+    if missing:
+        raise GateError(f"apb rows, but no port {', '.join(missing)}")
+    registers = register_map()
+    lines = [f"  localparam integer APB_REGISTERS = {len(registers)};",
+             "  localparam integer APB_IDLE = 0;",
+             "  localparam integer APB_SETUP = 1;",
+             "  localparam integer APB_ACCESS = 2;",
+             "  integer apb_state;",
+             "  integer apb_sweep;",
+             "  reg     apb_done;",
+             "",
+             "  function [11:0] apb_address;",
+             "    input integer index;",
+             "    begin",
+             "      case (index)"]
+    for index, (name, address) in enumerate(registers):
+        lines.append(f"        {index:<3}: apb_address = 12'h{address:03X};  // {name}")
+    lines += ["        default: apb_address = 12'h000;",
+              "      endcase",
+              "    end",
+              "  endfunction",
+              "",
+              "  function apb_array;",
+              "    input integer index;",
+              "    begin",
+              "      case (index)"]
+    arrays = [str(i) for i, (name, _) in enumerate(registers)
+              if name.endswith("_BASE") or name == "BANK_DERIVED"]
+    if arrays:
+        lines.append(f"        {', '.join(arrays)}: apb_array = 1'b1;")
+    lines += ["        default: apb_array = 1'b0;",
+              "      endcase",
+              "    end",
+              "  endfunction",
+              "",
+              "  // Idle cycles and the address and data of an idle bus are unknown.",
+              "  task apb_idle;",
+              "    begin",
+              "      s_apb_psel    = 1'b0;",
+              "      s_apb_penable = 1'b0;",
+              "      s_apb_pwrite  = 1'bx;",
+              "      s_apb_paddr   = 12'hxxx;",
+              "      s_apb_pwdata  = 32'hxxxx_xxxx;",
+              "      s_apb_pstrb   = 4'hx;",
+              "      s_apb_pprot   = 3'bxxx;",
+              "    end",
+              "  endtask",
+              "",
+              "  task apb_step;",
+              "    integer pick;",
+              "    begin",
+              "      if (apb_state == APB_SETUP) begin",
+              "        s_apb_penable = 1'b1;",
+              "        apb_state     = APB_ACCESS;",
+              "      end else if (apb_state != APB_ACCESS || apb_done) begin",
+              "        if (apb_sweep < APB_REGISTERS) begin",
+              "          s_apb_psel    = 1'b1;",
+              "          s_apb_penable = 1'b0;",
+              "          s_apb_pwrite  = 1'b0;",
+              "          s_apb_paddr   = apb_address(apb_sweep);",
+              "          s_apb_pwdata  = 32'hxxxx_xxxx;",
+              "          s_apb_pstrb   = 4'h0;",
+              "          s_apb_pprot   = $random(seed);",
+              "          apb_sweep     = apb_sweep + 1;",
+              "          apb_state     = APB_SETUP;",
+              "        end else if ($random(seed) & 1) begin",
+              "          pick          = ($random(seed) & 32'h7fff_ffff) % APB_REGISTERS;",
+              "          s_apb_psel    = 1'b1;",
+              "          s_apb_penable = 1'b0;",
+              "          s_apb_pwrite  = $random(seed);",
+              "          s_apb_paddr   = apb_address(pick);",
+              "          if (apb_array(pick)) s_apb_paddr = s_apb_paddr + {$random(seed)} % 64 * 4;",
+              "          if (($random(seed) & 15) == 0) s_apb_paddr = $random(seed);",
+              "          s_apb_pwdata = $random(seed);",
+              "          s_apb_pstrb  = s_apb_pwrite ? $random(seed) : 4'h0;",
+              "          s_apb_pprot  = $random(seed);",
+              "          apb_state    = APB_SETUP;",
+              "        end else begin",
+              "          apb_idle;",
+              "          apb_state = APB_IDLE;",
+              "        end",
+              "      end",
+              "      apb_done = 1'b0;",
+              "    end",
+              "  endtask",
+              "",
+              "  // A transfer ends at the edge after an access cycle with PREADY high. The",
+              "  // read data is sampled there, as an APB master does.",
+              "  task apb_sample;",
+              "    begin",
+              "      if (apb_state == APB_ACCESS && s_apb_pready === 1'b1) begin",
+              "        apb_done = 1'b1;",
+              "        if (s_apb_pwrite === 1'b0) begin",
+              "          apb_reads = apb_reads + 1;",
+              "          if (^s_apb_prdata === 1'bx && reports < MAX_REPORTS)",
+              "            $display(\"ERROR: read of 12'h%h returned unknown bits\", s_apb_paddr);",
+              "          probe(\"s_apb_prdata\", ^s_apb_prdata);",
+              "        end",
+              "      end",
+              "    end",
+              "  endtask",
+              ""]
+    return lines
+
+
 def unit_include(unit, ports, rows, flops):
     """Text of gate_unit.vh: port nets, the instance and the drive and probe tasks."""
+    check_coverage(unit, ports, rows)
     declared = {name: (direction, msb, lsb) for direction, name, msb, lsb in ports}
-    for _, port, _, _ in rows:
-        if port not in declared:
-            raise GateError(f"{unit} netlist has no port {port}")
+
+    def width_of(name):
+        _, msb, lsb = declared[name]
+        return abs(msb - lsb) + 1 if msb is not None else 1
+
+    def when_width(row):
+        when_rows = [r for r in rows if r.port == row.when]
+        if len(when_rows) == 1 and when_rows[0].msb is not None:
+            return len(when_rows[0].bits(width_of(row.when)))
+        return width_of(row.when)
+
     lines = []
     for direction, name, msb, lsb in ports:
         bits = f"[{msb}:{lsb}] " if msb is not None else ""
@@ -575,34 +854,80 @@ def unit_include(unit, ports, rows, flops):
     connections = [f"      .{name}({name})" for _, name, _, _ in ports]
     lines.append(f"\n  {unit} dut (\n" + ",\n".join(connections) + "\n  );\n")
 
-    lines.append("  task drive_inputs;\n    begin")
-    for direction, name, msb, lsb in ports:
-        if direction != "input" or name in ("clk", "rst_n"):
-            continue
-        width = abs(msb - lsb) + 1 if msb is not None else 1
-        lines.append(f"      {name} = {{{width}{{1'bx}}}};")
-        for role, port, bit, source in rows:
-            if port != name or role == "check":
-                continue
-            target = f"{name}[{bit}]" if bit is not None else name
-            size = 1 if bit is not None else width
-            if role == "idle":
-                lines.append(f"      {target} = {{{size}{{1'b0}}}};")
-            else:
-                words = (size + 31) // 32
-                value = "{" + ", ".join(["$random(seed)"] * words) + "}"
-                if source == "top":
-                    lines.append(f"      if (!x_inputs) {target} = {value};")
-                else:
-                    lines.append(f"      {target} = {value};")
+    uses_apb = any(row.role == "apb" for row in rows)
+    lines.append(f"  localparam USES_APB = {1 if uses_apb else 0};")
+    lines.append("  integer apb_reads;\n")
+    if uses_apb:
+        lines += apb_include(declared)
+    lines.append("  task init_unit;\n    begin\n      apb_reads = 0;")
+    if uses_apb:
+        lines.append("      apb_state = APB_IDLE;\n      apb_sweep = 0;\n      apb_done  = 1'b0;")
     lines.append("    end\n  endtask\n")
 
-    probes = [(port, bit) for role, port, bit, _ in rows if role == "check"]
+    # Inputs
+    lines.append("  task drive_inputs;\n    input integer phase;\n    begin")
+    lines.append("      if (phase == PHASE_START) begin")
+    for direction, name, _, _ in ports:
+        if direction == "input" and name not in ("clk", "rst_n"):
+            lines.append(f"        {name} = {{{width_of(name)}{{1'bx}}}};")
+    lines.append("      end else begin")
+    inputs = [row for row in rows if declared[row.port][0] == "input"]
+    for row in sorted(inputs, key=lambda r: r.when is not None):
+        target = row.target()
+        size = len(row.bits(width_of(row.port)))
+        unknown = f"{{{size}{{1'bx}}}}"
+        top = row.source == "top"
+        if row.role == "data":
+            lines.append(f"        {target} = {unknown};")
+        elif row.role == "apb":
+            lines.append(f"        if (phase == PHASE_RESET) {target} = {unknown};")
+        elif row.role in ("valid", "strobe"):
+            idle = unknown if top else f"{{{size}{{1'b0}}}}"
+            chance = "($random(seed) & 3) != 0" if row.role == "valid" else \
+                "cycle >= QUIET_CYCLES && ($random(seed) & 31) == 0"
+            lines.append(f"        if (phase == PHASE_RESET) {target} = {idle};")
+            for index, bit in enumerate(row.bits(width_of(row.port))):
+                single = f"{row.port}[{bit}]" if declared[row.port][1] is not None else row.port
+                lines.append(f"        else {single} = {chance};" if index == 0 else
+                             f"        if (phase == PHASE_RUN) {single} = {chance};")
+        elif row.role == "config":
+            if row.start is None:
+                raise GateError(f"line {row.line}: config row without its reset value")
+            lines.append(f"        if (first_drive) {target} = {size}'h{row.start:x};")
+            lines.append(f"        else if (phase == PHASE_RUN && ($random(seed) & 511) == 0)")
+            lines.append(f"          {target} = {random_value(size, row.values)};")
+        elif row.when is None:
+            if top:
+                lines.append(f"        if (phase == PHASE_RESET) {target} = {unknown};")
+                lines.append(f"        else {target} = {random_value(size)};")
+            else:
+                lines.append(f"        {target} = {random_value(size)};")
+        else:
+            for group, bit in groups(row, width_of(row.port), when_width(row)):
+                valid = row.when if bit is None else f"{row.when}[{bit}]"
+                group_size = size // when_width(row)
+                lines.append(f"        {group} = {valid} === 1'b1 ? {random_value(group_size)} "
+                             f": {{{group_size}{{1'bx}}}};")
+    if uses_apb:
+        lines.append("        if (phase == PHASE_RUN) apb_step;")
+    lines.append("      end\n    end\n  endtask\n")
+
+    # Outputs
+    probes = []
+    for row in rows:
+        if declared[row.port][0] != "output" or row.role != "check":
+            continue
+        if row.when is None:
+            probes.append(f'      probe("{row.target()}", ^{row.target()});')
+            continue
+        for group, bit in groups(row, width_of(row.port), when_width(row)):
+            valid = row.when if bit is None else f"{row.when}[{bit}]"
+            probes.append(f'      if ({valid} === 1\'b1) probe("{group}", ^{group});')
     lines.append(f"  localparam integer PROBES = {len(probes)};\n")
     lines.append("  task probe_all;\n    begin")
-    for port, bit in probes:
-        target = f"{port}[{bit}]" if bit is not None else port
-        lines.append(f'      probe("{target}", ^{target});')
+    lines += probes
+    if uses_apb:
+        lines.append("      if (cycle >= 0) apb_sample;")
     lines.append("    end\n  endtask\n")
 
     lines.append(f"  localparam integer STATE_PROBES = {len(flops)};\n")
@@ -614,14 +939,21 @@ def unit_include(unit, ports, rows, flops):
     return "\n".join(lines) + "\n"
 
 
-def reset_run(args, name, unit, netlist, plusargs=()):
-    """Build and run the reset bench on one netlist; return (status, detail, seconds)."""
+def reset_run(args, name, unit, netlist):
+    """Build the reset bench on one netlist and run it for every reset length.
+
+    Returns (status, detail, seconds).
+    """
     directory = args.build / "reset" / name
     directory.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
-    rows = read_roles().get(unit)
+    roles, cycles = read_roles()
+    rows = roles.get(unit)
     if not rows:
         return "FAIL", f"no rows for {unit} in {runner.rel(PORT_ROLES)}", 0.0
+    check_cycles = args.check_cycles or cycles.get(unit)
+    if not check_cycles:
+        return "FAIL", f"no cycles row for {unit} in {runner.rel(PORT_ROLES)}", 0.0
     try:
         ports = boundary.read_ports(netlist, unit)
     except SystemExit as error:
@@ -638,28 +970,31 @@ def reset_run(args, name, unit, netlist, plusargs=()):
     if code != 0:
         return "FAIL", f"iverilog failed, see {runner.rel(directory / 'build.log')}", \
             time.monotonic() - start
-    code, _ = runner.run_command(["vvp", "-n", image] + list(plusargs), directory / "run.log",
-                                 args.timeout)
-    seconds = time.monotonic() - start
-    lines = (directory / "run.log").read_text(errors="replace").splitlines()
-    failed = [line for line in lines if "TEST FAILED" in line or "ERROR" in line]
-    if code is None:
-        return "FAIL", "timed out", seconds
-    if failed:
-        return "FAIL", failed[0].strip()[:200], seconds
-    if code != 0 or not any("TEST PASSED" in line for line in lines):
-        return "FAIL", f"exit {code}, no TEST PASSED line", seconds
-    return "PASS", next(line for line in lines if "TEST PASSED" in line).strip(), seconds
+    passed = []
+    for reset_cycles in args.reset_cycles:
+        log = directory / f"run_reset{reset_cycles}.log"
+        plusargs = [f"+reset_cycles={reset_cycles}", f"+check_cycles={check_cycles}",
+                    f"+seed={args.seed}"]
+        code, _ = runner.run_command(["vvp", "-n", image] + plusargs, log, args.timeout)
+        lines = log.read_text(errors="replace").splitlines()
+        failed = [line for line in lines if "TEST FAILED" in line or "ERROR" in line]
+        label = f"reset {reset_cycles}"
+        if code is None:
+            return "FAIL", f"{label}: timed out", time.monotonic() - start
+        if failed:
+            return "FAIL", f"{label}: {failed[0].strip()[:200]}", time.monotonic() - start
+        if code != 0 or not any("TEST PASSED" in line for line in lines):
+            return "FAIL", f"{label}: exit {code}, no TEST PASSED line", time.monotonic() - start
+        summary = next(line for line in lines if "TEST PASSED" in line).strip()
+        passed.append(f"{label}: {summary.replace('TEST PASSED: ', '')}")
+    return "PASS", "; ".join(passed), time.monotonic() - start
 
 
-def reset_plusargs(args):
-    plusargs = [f"+reset_cycles={args.reset_cycles}", f"+check_cycles={args.check_cycles}"]
-    return plusargs + (["+x_inputs"] if args.x_inputs else [])
-
-
-# Top-level outputs that must be known after reset, all driven by unit outputs
-TOP_CONTROL = ["m_axis_tvalid", "m_axis_tuser", "cal_inject", "irq", "s_apb_pready",
-               "s_apb_pslverr"]
+# Top-level outputs and the bits of them that are control, all driven by unit
+# outputs. TUSER bits 31:16 carry the clip flags, which are set from samples.
+TOP_CONTROL = {"m_axis_tvalid": None, "m_axis_tuser": list(range(16)) + list(range(32, 40)),
+               "cal_inject": None, "cal_dac_word": None, "irq": None, "s_apb_pready": None,
+               "s_apb_pslverr": None, "s_apb_prdata": None}
 GLUE_INSTANCE = re.compile(r"^\s*(mk_\w+)\s+(\\\S+|\w+)\s*\((.*?)\n\s*\);", re.S | re.M)
 GLUE_PIN = re.compile(r"\.(\w+)\((.*?)\)(?=,\n|\n)", re.S)
 GLUE_DECLARATION = re.compile(r"^\s*(input|output|wire)\s*(?:\[(\d+):(\d+)\])?\s*(\\\S+|\w+)\s*;", re.M)
@@ -685,10 +1020,11 @@ def glue_check(args):
     """Check that the glue wires every input the reset check drives known to a checked output.
 
     The glue holds no cells, so its X-start property is its wiring. Every
-    idle or known input of a unit must be driven by an output that the reset
-    check of its own unit finds known (or by a top-level input where the row
-    says top), and every top-level control output by a checked unit output.
-    Returns (status, detail).
+    driven input of a unit must be wired to the output its row names, and that
+    output bit must be one the check of its own unit finds known (a sample row
+    names an output that may be unknown). A top-level input must be wired to
+    the top-level port, and every control bit of a top-level output to a
+    checked unit output. Returns (status, detail).
     """
     found = find_netlists(args, ["glue"] + [u for u in UNITS if u != "glue"])
     text = found["glue"][0].read_text(errors="replace")
@@ -701,9 +1037,20 @@ def glue_check(args):
             widths[name] = (int(msb), int(lsb))
         if direction != "wire":
             directions[name] = direction
-    roles = read_roles()
-    checked = {(unit, port, bit) for unit, rows in roles.items()
-               for role, port, bit, _ in rows if role == "check"}
+    roles, _ = read_roles()
+
+    port_widths = {}
+    checked = set()
+    for unit, rows in roles.items():
+        if unit not in found:
+            continue
+        ports = boundary.read_ports(found[unit][0], unit)
+        port_widths[unit] = {name: abs(msb - lsb) + 1 if msb is not None else 1
+                             for _, name, msb, lsb in ports}
+        for row in rows:
+            if row.role in ("check", "apb") and row.port in port_widths[unit]:
+                for bit in row.bits(port_widths[unit][row.port]):
+                    checked.add((unit, row.port, bit))
 
     driver = {}
     for name, direction in directions.items():
@@ -726,47 +1073,49 @@ def glue_check(args):
 
     def known(bit):
         source = driver.get(bit)
-        if source is None or source[0] == "top":
-            return False
-        module, pin, index = source
-        return (module, pin, None) in checked or (module, pin, index) in checked
+        return source is not None and source[0] != "top" and tuple(source) in checked
 
     errors = []
+    driven = 0
     for module, instance, pins in instances:
-        for role, port, bit, source in roles.get(module, []):
-            if role == "check":
+        for row in roles.get(module, []):
+            if row.role not in DRIVEN_ROLES or row.source is None:
                 continue
-            if port not in pins:
-                errors.append(f"{instance}.{port} is not connected")
+            if row.port not in pins:
+                errors.append(f"{instance}.{row.port} is not connected")
                 continue
-            bits = list(reversed(pins[port]))
-            named = re.fullmatch(r"(\w+)\.(\w+)(?:\[(\d+)\])?", source or "")
-            for index in ([bit] if bit is not None else range(len(bits))):
+            bits = list(reversed(pins[row.port]))
+            named = re.fullmatch(r"(\w+)\.(\w+)(?:\[(\d+)(?::(\d+))?\])?", row.source)
+            for position, index in enumerate(row.bits(len(bits))):
                 net = bits[index]
-                if source == "top":
+                driven += 1
+                if row.source == "top":
                     good = driver.get(net, ("none",))[0] == "top"
                 elif module == "mk_gsi_stage":
                     # The stages form a chain, so the row names the source of stage 1 only.
-                    good = known(net)
+                    good = known(net) or row.role == "sample"
                 else:
+                    low = int(named.group(4) or named.group(3)) if named.group(3) else None
                     wanted = (named.group(1), named.group(2),
-                              int(named.group(3)) if named.group(3) else index)
-                    good = known(net) and driver.get(net) == wanted
+                              low + position if low is not None else index)
+                    good = driver.get(net) == wanted and (known(net) or row.role == "sample")
                 if not good:
-                    errors.append(f"{instance}.{port}[{index}] ({role}, source {source}) is "
-                                  f"driven by {driver.get(net, 'nothing')}")
-    for port in TOP_CONTROL:
-        for net in glue_bits(port, widths):
-            if not known(net):
-                errors.append(f"top-level {net} is driven by {driver.get(net, 'nothing')}")
+                    errors.append(f"{instance}.{row.port}[{index}] ({row.role}, source "
+                                  f"{row.source}) is driven by {driver.get(net, 'nothing')}")
+    controls = 0
+    for port, bits in TOP_CONTROL.items():
+        nets = list(reversed(glue_bits(port, widths)))
+        for index in (bits if bits is not None else range(len(nets))):
+            controls += 1
+            if not known(nets[index]):
+                errors.append(f"top-level {nets[index]} is driven by "
+                              f"{driver.get(nets[index], 'nothing')}")
     if errors:
         for error in errors[:40]:
             print(f"ERROR: {error}")
         return "FAIL", f"{len(errors)} inputs or outputs not driven by checked outputs: {errors[0]}"
-    inputs = sum(1 for module, _, _ in instances for role, _, _, _ in roles.get(module, [])
-                 if role != "check")
-    return "PASS", (f"glue wiring: {inputs} idle or known unit inputs and {len(TOP_CONTROL)} "
-                    f"top-level control outputs driven by checked outputs, {len(instances)} instances")
+    return "PASS", (f"glue wiring: {driven} driven unit input bits and {controls} top-level "
+                    f"control bits wired to checked outputs, {len(instances)} instances")
 
 
 def stage_shell(netlist, target):
@@ -820,7 +1169,7 @@ def command_reset(args):
                     shell.parent.mkdir(parents=True, exist_ok=True)
                     stage_shell(netlist, shell)
                     netlist = shell
-                result, detail, seconds = reset_run(args, unit, unit, netlist, reset_plusargs(args))
+                result, detail, seconds = reset_run(args, unit, unit, netlist)
             except GateError as error:
                 result, detail, seconds = "FAIL", f"not run: {error}", 0.0
         if result != "PASS":
@@ -908,11 +1257,17 @@ def reset_flops(text):
     return flops
 
 
-def break_reset(netlist, port, scratch):
-    """Copy netlist with the reset of one flop in the fan-in of port taken out.
+def flop_label(name):
+    """Register bit of a flop instance name, without the escape and the cell suffix."""
+    return re.sub(r"\$_\w+$", "", name.lstrip("\\").strip())
 
-    The reset gate in front of the flop gets its reset input tied to the
-    inactive level. Returns a description of the edit.
+
+def break_reset(netlist, port, scratch, flop_name=None):
+    """Copy netlist with the reset of one flop taken out.
+
+    The flop is the one named, or else one in the fan-in of port, nearest
+    first. The reset gate in front of the flop gets its reset input tied to
+    the inactive level. Returns a description of the edit.
     """
     text = netlist.read_text()
     cells = parse_cells(text)
@@ -927,40 +1282,46 @@ def break_reset(netlist, port, scratch):
 
     active_high, inverted = reset_nets(cells)
 
-    # Flops in the fan-in of the port, nearest first
-    seen = set()
-    queue = [port]
-    order = []
-    while queue:
-        net = queue.pop(0)
-        cell = driver.get(net)
-        if cell is None or cell["name"] in seen:
-            continue
-        seen.add(cell["name"])
-        if cell["kind"].startswith("DFF"):
-            order.append(cell)
-            queue.append(cell["pins"].get("D"))
-        else:
-            queue += [n for p, n in cell["pins"].items() if p not in OUTPUT_PINS]
-
-    # A flop that feeds back to itself keeps an unknown value without its
-    # reset, while a pipeline flop fed by idle inputs is flushed during reset,
-    # so flops in a loop are taken first.
-    def in_loop(flop):
-        seen_cells = set()
-        queue = [flop["pins"].get("D")]
+    if flop_name:
+        order = [cell for cell in cells if cell["kind"].startswith("DFF")
+                 and flop_label(cell["name"]) == flop_name]
+        if not order:
+            raise GateError(f"no flop {flop_name} in {runner.rel(netlist)}")
+    else:
+        # Flops in the fan-in of the port, nearest first
+        seen = set()
+        queue = [port]
+        order = []
         while queue:
-            cell = driver.get(queue.pop())
-            if cell is None or cell["name"] in seen_cells:
+            net = queue.pop(0)
+            cell = driver.get(net)
+            if cell is None or cell["name"] in seen:
                 continue
-            seen_cells.add(cell["name"])
-            if cell is flop:
-                return True
-            if not cell["kind"].startswith("DFF"):
+            seen.add(cell["name"])
+            if cell["kind"].startswith("DFF"):
+                order.append(cell)
+                queue.append(cell["pins"].get("D"))
+            else:
                 queue += [n for p, n in cell["pins"].items() if p not in OUTPUT_PINS]
-        return False
 
-    order.sort(key=lambda flop: not in_loop(flop))
+        # A flop that feeds back to itself keeps an unknown value without its
+        # reset, while a pipeline flop is flushed from known inputs, so flops
+        # in a loop are taken first.
+        def in_loop(flop):
+            seen_cells = set()
+            queue = [flop["pins"].get("D")]
+            while queue:
+                cell = driver.get(queue.pop())
+                if cell is None or cell["name"] in seen_cells:
+                    continue
+                seen_cells.add(cell["name"])
+                if cell is flop:
+                    return True
+                if not cell["kind"].startswith("DFF"):
+                    queue += [n for p, n in cell["pins"].items() if p not in OUTPUT_PINS]
+            return False
+
+        order.sort(key=lambda flop: not in_loop(flop))
     for flop in order:
         gate = driver.get(flop["pins"].get("D"))
         if gate is None or gate["kind"].startswith("DFF"):
@@ -977,29 +1338,66 @@ def break_reset(netlist, port, scratch):
                 body = re.sub(rf"\.{pin}\s*\(\s*{re.escape(net)}\s*\)", f".{pin}({level})",
                               text[start:end], count=1)
                 scratch.write_text(text[:start] + body + text[end:])
-                return (f"{gate['kind']} {gate['name']} pin {pin} tied to {level}, "
-                        f"flop {flop['name']} ({flop['kind']})")
-    raise GateError(f"no flop with a reset gate of its own in the fan-in of {port}")
+                edit = f"{gate['kind']} {gate['name']} pin {pin} tied to {level}"
+                return flop_label(flop["name"]), edit
+    where = flop_name if flop_name else f"the fan-in of {port}"
+    raise GateError(f"no flop with a reset gate of its own in {where}")
+
+
+def read_breaks():
+    """Rows of reset_breaks.txt as (name, unit, port, flop or None)."""
+    rows = []
+    for number, text in enumerate(BREAK_TABLE.read_text().splitlines(), 1):
+        text = text.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split()
+        if len(fields) != 4:
+            raise GateError(f"{runner.rel(BREAK_TABLE)}:{number}: cannot read {text!r}")
+        name, unit, port, flop = fields
+        rows.append((name, unit, port, None if flop == "-" else flop))
+    return rows
 
 
 def command_break(args):
-    unit = args.units[0]
-    (netlist, _, _), = find_netlists(args, [unit]).values()
-    scratch = args.build / "reset" / f"break_{unit}" / f"{unit}_no_reset.v"
-    scratch.parent.mkdir(parents=True, exist_ok=True)
-    if unit == "mk_gsi_stage":
-        shell = scratch.parent / "mk_gsi_stage_shell.v"
-        stage_shell(netlist, shell)
-        netlist = shell
-    edit = break_reset(netlist, args.port, scratch)
-    print(f"scratch netlist {runner.rel(scratch)}: {edit}")
-    result, detail, seconds = reset_run(args, f"break_{unit}", unit, scratch, reset_plusargs(args))
-    print(f"{result:6} break_{unit:8} {seconds:7.1f} s  {detail}")
-    if result == "PASS":
-        print(f"ERROR: the reset check passed with the reset of one flop of {unit} taken out")
-        return 1
-    print("the reset check failed on the scratch netlist, as it must")
-    return 0
+    rows = read_breaks()
+    if args.breaks != ["all"]:
+        unknown = [name for name in args.breaks if name not in {row[0] for row in rows}]
+        if unknown:
+            raise GateError(f"no removal {', '.join(unknown)} in {runner.rel(BREAK_TABLE)}")
+        rows = [row for row in rows if row[0] in args.breaks]
+    lines = []
+    missed = 0
+    for name, unit, port, flop in rows:
+        scratch = args.build / "reset" / f"break_{name}" / f"{unit}_no_reset.v"
+        scratch.parent.mkdir(parents=True, exist_ok=True)
+        try:
+            (netlist, _, _), = find_netlists(args, [unit]).values()
+            if unit == "mk_gsi_stage":
+                shell = scratch.parent / "mk_gsi_stage_shell.v"
+                stage_shell(netlist, shell)
+                netlist = shell
+            taken, edit = break_reset(netlist, port, scratch, flop)
+            print(f"{name}: scratch netlist {runner.rel(scratch)}, flop {taken}, {edit}",
+                  flush=True)
+            result, detail, seconds = reset_run(args, f"break_{name}", unit, scratch)
+            if result == "PASS":
+                outcome = "MISSED"
+            elif re.search(r"unknown in cycle|returned unknown", detail):
+                outcome = "found"
+            else:
+                outcome = "NOT RUN"
+        except GateError as error:
+            taken, outcome, detail, seconds = flop or "-", "NOT RUN", str(error), 0.0
+        if outcome != "found":
+            missed += 1
+        line = f"{outcome:8} {name:18} {unit:14} {taken:28} {seconds:7.1f} s  {detail}"
+        lines.append(line)
+        print(line, flush=True)
+    args.build.mkdir(parents=True, exist_ok=True)
+    (args.build / "reset_break_table.txt").write_text("\n".join(lines) + "\n")
+    print(f"{len(rows) - missed} of {len(rows)} removals found")
+    return 1 if missed else 0
 
 
 # -----------------------------------------------------------------------------
@@ -1028,11 +1426,12 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3600, help="limit per run, s")
     parser.add_argument("--build-timeout", type=int, default=7200, help="limit per build, s")
-    parser.add_argument("--reset-cycles", type=int, default=4, help="clocks with rst_n low")
-    parser.add_argument("--check-cycles", type=int, default=128, help="clocks checked after reset")
-    parser.add_argument("--x-inputs", action="store_true",
-                        help="reset: drive the top-level data inputs X as well")
-    parser.add_argument("--port", default="m_axis_tvalid", help="break: output port whose fan-in is cut")
+    parser.add_argument("--reset-cycles", default="1,4",
+                        help="reset: clocks with rst_n low, one run for each")
+    parser.add_argument("--check-cycles", type=int, default=0,
+                        help="reset: clocks checked after reset, in place of the cycles rows")
+    parser.add_argument("--breaks", default="all",
+                        help="break: names of dv/gate/reset_breaks.txt rows, or all")
     args = parser.parse_args()
 
     args.build = (ROOT / args.build).resolve()
@@ -1042,6 +1441,8 @@ def main():
     args.batches = [item.split("+") for item in re.split(r"[,\s]+", args.units) if item]
     args.units = [unit for batch in args.batches for unit in batch]
     args.tests = [t for t in re.split(r"[,\s]+", args.tests) if t]
+    args.reset_cycles = [int(n) for n in re.split(r"[,\s]+", args.reset_cycles) if n]
+    args.breaks = [n for n in re.split(r"[,\s]+", args.breaks) if n]
     unknown = [u for u in args.units if u not in UNITS and u not in STAGE_PARTS and u != STAGE_TOP]
     if unknown:
         print(f"ERROR: unknown units {', '.join(unknown)}")

@@ -9,9 +9,18 @@ module tb_gate_reset;
   localparam integer PERIOD = 10;
   localparam integer MAX_REPORTS = 40;
 
+  // Input phases
+  localparam integer PHASE_START = 0;
+  localparam integer PHASE_RESET = 1;
+  localparam integer PHASE_RUN = 2;
+
+  // Strobes stay low for this many cycles after reset, so that a sticky bit
+  // left unknown is read before an event sets it.
+  localparam integer QUIET_CYCLES = 256;
+
   reg     clk;
   reg     rst_n;
-  reg     x_inputs;
+  reg     first_drive;
   integer seed;
   integer errors;
   integer reports;
@@ -21,8 +30,8 @@ module tb_gate_reset;
   // ---------------------------------------------------------------------------
   // Probe of one output
   // ---------------------------------------------------------------------------
-  // Each probe passes the XOR reduction of its port or bit, which is X when
-  // any bit is X or Z.
+  // Each probe passes the XOR reduction of its port or bit group, which is X
+  // when any bit is X or Z.
   task probe;
     input [8*160-1:0] name;
     input parity;
@@ -44,10 +53,7 @@ module tb_gate_reset;
   // Unit under test
   // ---------------------------------------------------------------------------
   // gate_unit.vh is written by dv/gate/gate.py from dv/gate/reset_ports.txt
-  // and the netlist. It declares the port nets, instantiates the netlist as
-  // dut and holds the tasks drive_inputs, probe_all (checked outputs) and
-  // probe_state (every flop whose D pin is driven by a gate with a reset
-  // input).
+  // and the netlist.
   `include "gate_unit.vh"
 
   // ---------------------------------------------------------------------------
@@ -60,17 +66,23 @@ module tb_gate_reset;
   integer start_unknown;
 
   initial begin
-    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 4;
-    if (!$value$plusargs("check_cycles=%d", check_cycles)) check_cycles = 128;
-    x_inputs = $test$plusargs("x_inputs");
-    seed = 1;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
+    if (!$value$plusargs("check_cycles=%d", check_cycles)) check_cycles = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     errors = 0;
     reports = 0;
     cycle = -1;
+    first_drive = 1'b1;
+    init_unit;
+    if (check_cycles < 1 || reset_cycles < 1) begin
+      $display("ERROR: reset_cycles %0d and check_cycles %0d must both be set", reset_cycles,
+               check_cycles);
+      errors = errors + 1;
+    end
 
-    clk = 1'b0;
+    clk   = 1'b0;
     rst_n = 1'b0;
-    drive_inputs;
+    drive_inputs(PHASE_START);
 
     // The flops of the cell models and the macro words start unknown. A run
     // in which no output or some reset flop is known before the first edge
@@ -91,16 +103,20 @@ module tb_gate_reset;
       errors = errors + 1;
     end
 
+    // Inputs from other units are unknown until the first edge resets their
+    // sources. Top-level inputs stay unknown through the reset, because the
+    // block ignores them there.
     total_edges = reset_cycles + check_cycles;
     for (edge_count = 0; edge_count < total_edges; edge_count = edge_count + 1) begin
       #2 clk = 1'b1;
       #1;
       if (edge_count == reset_cycles - 1) rst_n = 1'b1;
-      drive_inputs;
+      if (edge_count >= reset_cycles - 1) cycle = edge_count - reset_cycles + 1;
+      drive_inputs(rst_n ? PHASE_RUN : PHASE_RESET);
+      first_drive = 1'b0;
       #(PERIOD / 2 - 1) clk = 1'b0;
       #(PERIOD / 2 - 2);
       if (edge_count >= reset_cycles - 1) begin
-        cycle = edge_count - reset_cycles + 1;
         unknown_probes = 0;
         probe_all;
 
@@ -110,9 +126,13 @@ module tb_gate_reset;
       end
     end
 
+    if (USES_APB && apb_reads == 0) begin
+      $display("ERROR: no APB read completed");
+      errors = errors + 1;
+    end
     if (errors == 0) begin
-      $display("TEST PASSED: %0d of %0d outputs X at the start, %0d reset flops", start_unknown,
-               PROBES, STATE_PROBES);
+      $display("TEST PASSED: %0d cycles, %0d of %0d probes X at the start, %0d reset flops",
+               check_cycles, start_unknown, PROBES, STATE_PROBES);
     end else begin
       $display("TEST FAILED: %0d unknown probe samples after reset", errors);
     end

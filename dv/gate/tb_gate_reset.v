@@ -131,8 +131,9 @@ module tb_gate_reset;
       errors = errors + 1;
     end
     if (errors == 0) begin
-      $display("TEST PASSED: %0d cycles, %0d of %0d probes X at the start, %0d reset flops",
-               check_cycles, start_unknown, PROBES, STATE_PROBES);
+      $display(
+          "TEST PASSED: %0d cycles, %0d of %0d probes X at the start, %0d reset flops, %0d reads",
+          check_cycles, start_unknown, PROBES, STATE_PROBES, apb_reads);
     end else begin
       $display("TEST FAILED: %0d unknown probe samples after reset", errors);
     end

@@ -690,7 +690,7 @@ def check_coverage(unit, ports, rows):
             raise GateError(f"line {row.line}: input {row.port} has the output role {row.role}")
         if direction == "output" and row.role not in OUTPUT_ROLES + ("data",):
             raise GateError(f"line {row.line}: output {row.port} has the input role {row.role}")
-        if row.when and row.when not in declared:
+        if row.when and row.when.lstrip("|") not in declared:
             raise GateError(f"line {row.line}: {unit} has no port {row.when}")
         for bit in row.bits(width):
             if (row.port, bit) in seen:
@@ -705,17 +705,21 @@ def check_coverage(unit, ports, rows):
 
 
 def groups(row, width, when_width):
-    """(target, bit of the when port) pairs of a qualified row, one group per valid bit."""
+    """(target, condition) pairs of a qualified row.
+
+    The bits split into one group per valid bit, or with when |<valid> the
+    whole row is qualified by the OR of the valid bits.
+    """
     bits = row.bits(width)
+    if row.when.startswith("|") or when_width == 1:
+        return [(row.target(), row.when)]
     if len(bits) % when_width:
         raise GateError(f"line {row.line}: {len(bits)} bits of {row.port} do not split into "
                         f"{when_width} groups of {row.when}")
     size = len(bits) // when_width
     low = bits[0]
-    if when_width == 1:
-        return [(row.target(), None)]
-    return [(f"{row.port}[{low + (index + 1) * size - 1}:{low + index * size}]", index)
-            for index in range(when_width)]
+    return [(f"{row.port}[{low + (index + 1) * size - 1}:{low + index * size}]",
+             f"{row.when}[{index}]") for index in range(when_width)]
 
 
 def hierarchical(name):
@@ -841,10 +845,11 @@ def unit_include(unit, ports, rows, flops):
         return abs(msb - lsb) + 1 if msb is not None else 1
 
     def when_width(row):
-        when_rows = [r for r in rows if r.port == row.when]
+        name = row.when.lstrip("|")
+        when_rows = [r for r in rows if r.port == name]
         if len(when_rows) == 1 and when_rows[0].msb is not None:
-            return len(when_rows[0].bits(width_of(row.when)))
-        return width_of(row.when)
+            return len(when_rows[0].bits(width_of(name)))
+        return width_of(name)
 
     lines = []
     for direction, name, msb, lsb in ports:
@@ -903,9 +908,9 @@ def unit_include(unit, ports, rows, flops):
             else:
                 lines.append(f"        {target} = {random_value(size)};")
         else:
-            for group, bit in groups(row, width_of(row.port), when_width(row)):
-                valid = row.when if bit is None else f"{row.when}[{bit}]"
-                group_size = size // when_width(row)
+            pairs = groups(row, width_of(row.port), when_width(row))
+            for group, valid in pairs:
+                group_size = size // len(pairs)
                 lines.append(f"        {group} = {valid} === 1'b1 ? {random_value(group_size)} "
                              f": {{{group_size}{{1'bx}}}};")
     if uses_apb:
@@ -920,8 +925,7 @@ def unit_include(unit, ports, rows, flops):
         if row.when is None:
             probes.append(f'      probe("{row.target()}", ^{row.target()});')
             continue
-        for group, bit in groups(row, width_of(row.port), when_width(row)):
-            valid = row.when if bit is None else f"{row.when}[{bit}]"
+        for group, valid in groups(row, width_of(row.port), when_width(row)):
             probes.append(f'      if ({valid} === 1\'b1) probe("{group}", ^{group});')
     lines.append(f"  localparam integer PROBES = {len(probes)};\n")
     lines.append("  task probe_all;\n    begin")

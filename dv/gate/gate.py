@@ -887,14 +887,17 @@ def unit_include(unit, ports, rows, flops):
         elif row.role == "apb":
             lines.append(f"        if (phase == PHASE_RESET) {target} = {unknown};")
         elif row.role in ("valid", "strobe"):
+            # A valid from another unit leaves a register that the last reset
+            # edge loaded, so it is low in the first cycle after reset as well.
             idle = unknown if top else f"{{{size}{{1'b0}}}}"
             chance = "($random(seed) & 3) != 0" if row.role == "valid" else \
                 "cycle >= QUIET_CYCLES && ($random(seed) & 31) == 0"
-            lines.append(f"        if (phase == PHASE_RESET) {target} = {idle};")
+            held = "phase == PHASE_RESET" if top else "phase == PHASE_RESET || cycle == 0"
+            lines.append(f"        if ({held}) {target} = {idle};")
             for index, bit in enumerate(row.bits(width_of(row.port))):
                 single = f"{row.port}[{bit}]" if declared[row.port][1] is not None else row.port
                 lines.append(f"        else {single} = {chance};" if index == 0 else
-                             f"        if (phase == PHASE_RUN) {single} = {chance};")
+                             f"        if (!({held})) {single} = {chance};")
         elif row.role == "config":
             if row.start is None:
                 raise GateError(f"line {row.line}: config row without its reset value")

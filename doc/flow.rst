@@ -121,12 +121,12 @@ mutants and coverage, and it is the command that continuous integration runs.
        bit-accurate model
      - no
    * - ``gate-reset``
-     - Icarus, each unit netlist started from X, control outputs known after
-       reset
+     - Icarus, each unit netlist started from X, valid inputs rising over
+       unknown data, control outputs known after reset
      - no
    * - ``gate-reset-break``
-     - shows that the reset check can fail, on a netlist with one reset taken
-       out
+     - runs the reset check on scratch netlists, each with one reset taken
+       out, and lists the removals found and missed
      - no
    * - ``mutants-draw``
      - draws one-line RTL faults into the mutant table
@@ -1260,8 +1260,8 @@ The synthesized netlists are simulated in two ways, outside CI. ``make gate``
 builds the top-level testbench under Verilator with netlists in place of
 their RTL and compares every beat of each test with the bit-accurate model.
 ``make gate-reset`` starts each unit netlist in Icarus with every flop and
-macro word unknown and checks that its control outputs are known after
-reset. Both read the netlists that ``make synth`` (or ``make synth-unit``)
+macro word unknown, lets its valid inputs rise over unknown data after reset
+and checks that its control outputs stay known. Both read the netlists that ``make synth`` (or ``make synth-unit``)
 writes, so synthesis runs first. Results go to ``build/gate/``.
 
 11.1 Netlists and Models
@@ -1365,76 +1365,173 @@ table of each run is merged into ``build/gate/sim_table.txt`` and
 11.3 X-Start Reset Check
 ------------------------
 
-``make gate-reset`` runs each netlist of ``GATE_RESET_UNITS`` alone. The
-whole of ``mk_top`` is not run in Icarus, because one stage in RTL did not
-finish compiling within five minutes, and the stage netlist is not run
-whole, because the Icarus compiler passed 10 GB within one minute on it. The
-bench ``dv/gate/tb_gate_reset.v`` includes ``gate_unit.vh``, which
+``make gate-reset`` runs each netlist of ``GATE_RESET_UNITS`` alone in
+Icarus, with every flop and macro word unknown at the start. The whole of
+``mk_top`` is not run in Icarus, because one stage in RTL did not finish
+compiling within five minutes, and the stage netlist is not run whole,
+because the Icarus compiler passed 10 GB within one minute on it. The bench
+``dv/gate/tb_gate_reset.v`` includes ``gate_unit.vh``, which
 ``dv/gate/gate.py`` writes into the run folder from the netlist ports and
-``dv/gate/reset_ports.txt``. That file gives each port one of the roles
-below.
+``dv/gate/reset_ports.txt``. Every bit of every port except ``clk`` and
+``rst_n`` must have exactly one row in that file, or the run fails. The
+roles of the rows are listed below.
 
 .. list-table:: Port roles of the reset check
    :header-rows: 1
 
    * - Role
-     - Drive or check
+     - Port
+     - Drive or check after reset
    * - ``check``
-     - output whose bits must all be known in every cycle after reset
-   * - ``idle``
-     - input held low (a valid or strobe)
+     - output
+     - known in every cycle, or with ``when <valid>`` in every cycle in
+       which the valid output bit of its bit group is high (``when
+       |<valid>``, any bit of the valid output)
+   * - ``apb``
+     - APB port of ``mk_regs``
+     - driven by the APB master of the bench, ``PRDATA`` known at the end
+       of every read
+   * - ``data``
+     - either
+     - an input is driven X and an output is not checked, for the reason
+       given in the row
+   * - ``valid``
+     - input
+     - high in 3 of 4 cycles, at random, from the second cycle after reset
+       (from the first for a top-level input)
+   * - ``strobe``
+     - input
+     - low for 256 cycles, then high in 1 of 32 cycles
+   * - ``config``
+     - input
+     - the register's reset value, then a new value in 1 of 512 cycles,
+       within the range the row gives
    * - ``known``
-     - input given a new pseudo-random value every cycle (configuration,
-       status and the data ports of ``mk_top``)
-   * - none
-     - every other input except ``clk`` and ``rst_n`` is driven X
+     - input
+     - a new value in every cycle, or with ``when <valid>`` a new value in
+       the cycles in which the named valid input bit is high and X in all
+       others
+   * - ``sample``
+     - input
+     - a new value in every cycle
 
-An ``idle`` or ``known`` input names its source, which must be a checked
-output of another unit or a port of ``mk_top``. The checked outputs are
-``m_axis_tvalid``, ``m_axis_tuser``, ``cal_inject``, ``irq``,
-``s_apb_pready``, ``s_apb_pslverr``, the tag valid bit at every unit
-boundary, and the valids, strobes, counters, configuration and commands that
-pass between units.
+Every input row other than ``data`` names its source, which must be a
+checked output of another unit (qualified by a valid bit only where the
+input is) or a port of ``mk_top``. The data rows are the sample buses, the
+correction coefficients of the datapath units and the clip flags of the
+tags (bits 43:28 after ``mk_ogcorr``, TUSER bits 31:16), which are set from
+the sample values. The checked outputs are every tag valid bit and the rest
+of the tag, the valids, strobes, counters, status, configuration and
+commands that pass between units, the reserved-slot lanes and phases while
+their valid is high, the estimator and bank parameters, ``cal_inject``,
+``cal_dac_word``, ``irq``, ``s_apb_pready``, ``s_apb_pslverr`` and the read
+data.
 
-The bench holds ``rst_n`` low for four clock edges, as the top-level
-testbench does, and then samples every checked output 2 ns before each of the
-next 128 edges, which is longer than the 107-clock latency of the pipeline.
-In the first of those samples it also checks every reset flop of the netlist,
-that is every flop whose D pin is driven by a gate with ``rst_n`` (or a
-buffered or inverted copy) as an input. Later samples do not check them,
-because some reset flops load data registers, which are not reset. Before the
-first edge every reset flop and at least one checked output must be
-unknown, or the run fails, because a start that is not X proves nothing.
-``gate.py reset --x-inputs`` also drives the data ports of ``mk_top`` X.
+A ``sample`` row is the one place where the chain of checks is open. The
+guard decides on the out-of-band power of the samples, and the estimator
+error, state and clamps follow the reserved sample codes, so their control
+state is known only with known samples. ``mk_nlms`` therefore takes
+``fe_slot_code`` and ``mk_guard`` takes ``oob_data`` as known values,
+although their sources are data. ``mk_farrow_est`` takes the slot lanes and
+phases in every cycle, because the guard qualifies them one cycle later as
+``gd_slot_accept``, and ``mk_nlms`` takes ``fe_read_lane`` in every cycle,
+because it reads its state with that lane two cycles before
+``fe_slot_use``.
+
+Each netlist runs once with a reset of one clock edge and once with four.
+The Interface Specification, section 7, gives no minimum length, and one
+edge is the hardest case, because a flop without reset in a pipeline is then
+loaded from inputs that were still unknown. Four edges are what the
+top-level testbench applies. Inputs from other units are X until the first
+edge, because their sources are registers that the same edge resets, and
+then take their reset-phase values (valids and strobes low, configuration at
+its reset value). A valid from another unit also stays low in the first
+cycle after reset, because its register was loaded by the last reset edge.
+Top-level inputs stay X through the reset, because the block ignores them
+there. After reset the valid inputs rise over unknown data as listed above. ``mk_regs`` is driven by an APB master
+that first reads every register of the map once and then makes random reads
+and writes, including unmapped addresses, with an unknown bus between
+transfers. The strobes stay low for the first 256 cycles, so that a sticky
+status bit left unknown is read before an event sets it.
+
+Before the first edge every reset flop (a flop whose D pin is driven by a
+gate with ``rst_n``, or a buffered or inverted copy, as an input) and at
+least one checked output must be unknown, or the run fails, because a start
+that is not X proves nothing. Every reset flop must be known in the first
+cycle after reset. Later cycles do not check them, because some reset flops
+load data registers, which are not reset. The checked outputs are then
+sampled 2 ns before every edge for the number of cycles that the
+``cycles`` row of the unit gives. That number covers the depth of the unit,
+the longest path from a control register to a checked output including its
+timers, plus the 256 quiet cycles and the mean wait of 512 cycles for a
+configuration write. The depths and run lengths are listed below.
+
+.. list-table:: Depth and run length of each unit
+   :header-rows: 1
+
+   * - Unit
+     - Depth in clocks
+     - Cycles run
+   * - ``mk_ingest``
+     - 5 (lane delay 3, two stages)
+     - 1,024
+   * - ``mk_calsched``
+     - 128 (lead delay line 63, lead drain 63, two registers)
+     - 1,024
+   * - ``mk_ogcorr``
+     - 2
+     - 512
+   * - ``mk_gsi_stage``
+     - 39 (latency 16, window-invalid history 23)
+     - 512
+   * - ``mk_bweq``
+     - 10 (latency 6, valid history 4 blocks)
+     - 512
+   * - ``mk_axis_out``
+     - 65 (FIFO of 64 entries, output register)
+     - 1,024
+   * - ``mk_guard``
+     - 529 (watchdog window up to 511 in the check, event latency 18)
+     - 2,048
+   * - ``mk_farrow_est``
+     - 277 (pass hold 272, five-stage slot pipeline)
+     - 1,024
+   * - ``mk_nlms``
+     - 20 (update pipeline and busy flags)
+     - 1,024
+   * - ``mk_pbank``
+     - 1,280 (commit timer 1,024 at reset and up to 511 in the check, hold-off
+       128, commit of sixteen lanes)
+     - 2,048
+   * - ``mk_regs``
+     - about 150 (one read of every register)
+     - 2,048
 
 The stage is checked as its own module with every kept module replaced by a
 module whose outputs are always X. The kept modules hold only datapath
 without reset, and the tags and their valid bits are made in the stage's own
 module, so a valid bit that is known with X from every kept module does not
 depend on them. The glue holds no cells, so its check reads the netlist of
-``mk_top``. Every ``idle`` or ``known`` input of every unit instance must be
-wired to an output that the check of its own unit finds known (or to a port
-of ``mk_top`` where the row names one), and every top-level control output
-listed above to a checked unit output. This closes the chain of the per-unit
-checks.
+``mk_top``. Every driven input bit of every unit instance must be wired to
+the output bit its row names, that output bit must be checked by its own
+unit (or be data for a ``sample`` row), and every control bit of the
+top-level outputs must come from a checked unit output. This closes the
+chain of the per-unit checks.
 
-A flop without reset whose input is known while ``rst_n`` is low becomes
-known during reset, so the check finds a missing reset only on state that
-holds its own value, such as a counter, a pointer or a sticky flag, or that is
-loaded from other unknown state, and only where the unknown value reaches a
-checked output within 128 idle cycles. An unknown status bit behind an enable
-that resets to zero, for example, is not seen. ``make gate-reset-break`` shows
-that the check can fail. It copies one netlist (``GATE_BREAK_UNIT``, default
-``mk_ingest``, or the stage's own module for ``mk_gsi_stage``), ties the reset
-input of the gate in front of one flop in the fan-in of ``GATE_BREAK_PORT``
-(default ``ovr_sticky[0]``) to its inactive level, taking flops in a feedback
-loop first, and passes only when the check fails on that copy.
+``make gate-reset-break`` shows which missing resets the check finds. It
+applies each row of ``dv/gate/reset_breaks.txt`` (``GATE_BREAKS``, default
+all) to a scratch copy of one netlist under ``build/gate/reset``, ties the
+reset input of the gate in front of the named flop to its inactive level
+and runs the check on the copy. A removal is found when the check fails
+with an unknown output. The removals are deliberate test bugs, and none is
+applied to a netlist that any other target reads. The target fails when any
+removal is missed.
 
 11.4 Results
 ------------
 
-The results below were measured by ``make gate`` and ``make gate-reset`` on
-the netlists of one ``make synth`` run of the committed RTL, with
+The beat-for-beat results below were measured by ``make gate`` on the
+netlists of one ``make synth`` run of the committed RTL, with
 ``mk_axis_out`` synthesized again after its ``TUSER`` reset change, on a
 machine shared with layout runs and other builds. The memory is the peak of
 the Verilator process. Rows marked as an earlier run come from the netlists
@@ -1448,93 +1545,73 @@ PDK flop primitives and ``-Os``.
      - Cells
      - Verilator build
      - ``smoke`` and ``mode_change``
-     - X-start check
    * - ``mk_ingest``
      - 4,692
      - earlier run, alone, 31 min, 2.5 GB
      - exact match, 3,215 and 3,110 records
-     - passed, 140 reset flops
    * - ``mk_calsched``
      - 9,809
      - earlier run, with ``mk_axis_out``, 23 min, 2.6 GB
      - exact match
-     - passed, 212 reset flops
    * - ``mk_axis_out``
      - 2,949
      - with the glue, ``mk_ingest`` and ``mk_calsched``, 1.8 GB
      - ``smoke`` exact match, ``mode_change`` see the glue
-     - passed, 28 reset flops
    * - ``mk_ogcorr``
      - 29,157
      - earlier run, with ``mk_regs``, 47 min, 3.5 GB
      - exact match
-     - passed, 88 reset flops
    * - ``mk_regs``
      - 28,042
      - earlier run, with ``mk_ogcorr``
      - exact match
-     - passed, 492 reset flops
    * - ``mk_pbank``
      - 67,416
      - alone, 570 s, 3.4 GB
      - exact match (with the PDK flop primitives, 1,357 beats of ``smoke``
        differed, see 11.1)
-     - passed, 4,721 reset flops
    * - ``mk_guard``
      - 63,652
      - alone, 584 s, 3.6 GB, PDK flop primitives
      - exact match
-     - passed, 451 reset flops
    * - ``mk_farrow_est``
      - 123,955
      - not run, the build was stopped twice for lack of memory
      - not run
-     - passed, 26 reset flops
    * - ``mk_nlms``
      - 231,303
      - not run
      - not run
-     - passed, 93 reset flops
    * - ``mk_bweq``
      - 178,543
      - not run
      - not run
-     - passed, 264 reset flops
    * - stage, own module (``stage.top``)
      - 20,054
      - 526 s, 4.3 GB
      - exact match
-     - passed with the kept modules as X sources, 1,223 reset flops
    * - stage, Pass 2 lane (``stage.pass2``)
      - 94,155
      - in lane 0 of stage 1, 831 s, 4.2 GB
      - exact match
-     - no reset, datapath only
    * - stage, aGSI (``stage.agsi``)
      - 177,410
      - not run
      - not run
-     - no reset, datapath only
    * - stage, Pass 1 slot 2 (``stage.pass1_2``)
      - 75,793
      - in slot 2 of stage 1, 693 s, 3.9 GB
      - exact match
-     - no reset, datapath only
    * - stage, Pass 1 slots 0 and 1
      - 102,029 and 102,119
      - not run
      - not run
-     - no reset, datapath only
    * - glue of ``mk_top``
      - 0
      - with ``mk_ingest``, ``mk_calsched`` and ``mk_axis_out``, 1.8 GB
      - ``smoke`` exact match, ``mode_change`` 339 beats differ (see below)
-     - wiring check passed, 16 instances
 
-``make gate-reset`` took 5 min 15 s as the sum of the runs of each netlist
-(the nlms run 74 s, bweq 57 s, every other under 40 s), because the one
-run of all netlists was stopped for lack of memory beside other jobs. The
-notes below go with the table.
+The notes below go with the table.
 
 * The glue netlist instantiates the six stages without the ``STAGE``
   parameter, because ``make synth-glue`` maps ``mk_top`` with the units as
@@ -1547,10 +1624,145 @@ notes below go with the table.
 * The glue build reused the Verilator output of an attempt that was stopped
   for lack of memory during its C++ build, so its time is that of the C++
   build alone (142 s).
-* ``make gate-reset-break`` failed the check on the stage's own module
-  (``m_x_tag[0]``, flop ``entry_data.tags[616]``) only with one reset edge
-  (``--reset-cycles 1``). With four, the flop is loaded from a reset
-  neighbour during reset.
 * The ``mk_nlms`` and ``mk_farrow_est`` netlists are of the committed RTL. A
   change of their sources makes the digest check refuse them until ``make
   synth-unit`` runs again.
+
+The X-start results below were measured by ``make gate-reset`` and ``make
+gate-reset-break`` on the netlists of ``make synth-unit`` for the present
+RTL (the RTL of commit ``0d1668a``). The ``mk_regs``, ``mk_axis_out``,
+``mk_calsched``, ``mk_ingest`` and ``mk_guard`` RTL is being changed on
+other branches, so their figures hold for the present RTL only. The machine
+was shared with layout runs, synthesis and top-level builds at a load
+average of 40 to 57, so the times are upper bounds. The ``mk_regs``,
+``mk_calsched`` and ``mk_pbank`` checks ran before the last two changes of
+the bench, which hold the valids from other units low in the first cycle
+after reset and qualify the guard's rollback values by ``gd_rollback``. The
+first two units have no such inputs, and ``mk_pbank`` took the rollback
+values as known in every cycle.
+
+.. list-table:: X-start check results
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Reset flops
+     - Cycles
+     - Resets of one and four edges
+     - Time
+   * - ``mk_ingest``
+     - 4,673
+     - 139
+     - 1,024
+     - passed
+     - 15 s
+   * - ``mk_calsched``
+     - 9,809
+     - 212
+     - 1,024
+     - passed
+     - 118 s
+   * - ``mk_axis_out``
+     - 2,949
+     - 28
+     - 1,024
+     - passed
+     - 14 s
+   * - ``mk_ogcorr``
+     - 29,157
+     - 88
+     - 512
+     - passed
+     - 73 s
+   * - ``mk_regs``
+     - 28,042
+     - 492
+     - 2,048
+     - passed
+     - 521 s
+   * - ``mk_pbank``
+     - 67,416
+     - 4,721
+     - 2,048
+     - passed
+     - 771 s
+   * - ``mk_farrow_est``
+     - 123,955
+     - 26
+     - 1,024
+     - passed
+     - 973 s
+   * - ``mk_guard``
+     - 63,652
+     - 451
+     - 2,048
+     - passed, reset of one edge only
+     - 597 s
+
+The ``mk_farrow_est`` netlist is a read-only copy of the netlist of another
+synthesis run of the same RTL, taken because its stored digest equals the
+digest of the present sources. The ``mk_nlms`` and ``mk_bweq`` netlists of
+that run were not written in time, so these units were left out. The stage netlist takes
+41 minutes of synthesis on a quiet machine and was not made, so the stage's
+own module was not checked, and the glue check, which reads the netlists of
+every unit, was not run either.
+
+The removals of ``dv/gate/reset_breaks.txt`` gave the outcomes below. The
+first eight rows are the removals of the earlier check, of which that check
+found two with 128 idle cycles.
+
+.. list-table:: Single-reset removals
+   :header-rows: 1
+
+   * - Row
+     - Flop
+     - Outcome
+   * - ``ingest_sticky``
+     - ``ovr_sticky[0]`` of ``mk_ingest``
+     - found, ``ovr_sticky`` unknown in cycle 0
+   * - ``axis_offer``
+     - ``offer_valid_reg`` of ``mk_axis_out``
+     - found, ``m_axis_tvalid`` unknown in cycle 0
+   * - ``regs_irq_status``
+     - ``irq_status_reg[5]`` of ``mk_regs``
+     - found, the read of ``IRQ_STATUS`` in the register sweep returned
+       unknown bits
+   * - ``ogcorr_tag_valid``
+     - ``m_x_tag[0]`` of ``mk_ogcorr``
+     - found, ``m_x_tag`` unknown in cycle 0 after a reset of one edge
+   * - ``calsched_fill``
+     - ``fill_reg[5]`` of ``mk_calsched``
+     - missed, the bit cannot reach a port (section 1 of Merak-TIADC Known
+       Issues)
+   * - ``pbank_issue``
+     - ``issue_item_reg[0]`` of ``mk_pbank``
+     - missed, the count cannot reach a port (section 1 of Merak-TIADC
+       Known Issues)
+   * - ``guard_wdog_floor``
+     - ``u_wdog.wd_floor[23]`` of ``mk_guard``
+     - found, ``guard_floor`` unknown in cycle 0, reset of one edge only
+   * - ``farrow_pass_age``
+     - ``pass_age_reg[8]`` of ``mk_farrow_est``
+     - missed, the count cannot reach a port (section 1 of Merak-TIADC
+       Known Issues)
+   * - ``calsched_dist``
+     - ``dist_reg[0]`` of ``mk_calsched``
+     - found, ``cal_inject`` unknown in cycle 1
+   * - ``pbank_pending``
+     - ``pending_reg`` of ``mk_pbank``
+     - found, ``commit_pending`` unknown in cycle 0
+   * - ``nlms_busy``
+     - ``busy_reg[3]`` of ``mk_nlms``
+     - not run, no netlist
+   * - ``bweq_window_valid``
+     - ``valid_reg[0]`` of ``mk_bweq``
+     - not run, no netlist
+   * - ``stage_tag_valid``
+     - first flop in a loop behind ``m_x_tag[0]`` of the stage's own module
+     - not run, no netlist
+
+Of the eight earlier removals five were found and three were missed, and
+of the ten removals run seven were found. Each missed bit is overwritten
+before it is first read, so it cannot reach a port. The ``mk_guard`` runs
+used only the reset of one edge (``GATE_RESET_CYCLES=1``) to finish in the
+session.

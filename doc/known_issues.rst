@@ -139,10 +139,10 @@ are reported without failing it. The open items are listed in the table.
        ``mk_farrow_est``, ``mk_nlms`` and ``mk_bweq`` netlists, the aGSI
        module and Pass 1 slots 0 and 1 were not run, because layout runs
        and other builds held the memory of the machine (Merak-TIADC Build
-       and Check Flow, section 11.4). ``make gate-reset`` passed every
-       netlist. The ``mk_ingest``, ``mk_nlms`` and ``mk_farrow_est`` RTL
-       changed after these runs (ingest codes reset with their tag, the
-       estimator schedule), and their netlists were not simulated again.
+       and Check Flow, section 11.4). The ``mk_ingest``, ``mk_nlms`` and
+       ``mk_farrow_est`` RTL changed after these runs (ingest codes reset
+       with their tag, the estimator schedule), and their netlists were not
+       simulated again.
    * - The glue netlist runs every stage as stage 1
      - ``make synth-glue`` maps ``mk_top`` with the units as black boxes and
        drops the ``STAGE`` parameter of the six stage instances, and ``make
@@ -159,18 +159,36 @@ are reported without failing it. The open items are listed in the table.
        ``dv/gate/asap7_dff_verilator.v``, with which ``mk_pbank`` matches
        exactly. A Verilator run with ``--pdk-flops`` is not evidence against
        a netlist.
-   * - The split X-start check holds each valid input low
-     - Each unit is checked with its valid inputs low, so the split shows
-       control outputs known with an idle boundary, not that they stay known
-       when an upstream valid rises over unknown data. The kept modules of
-       the stage hold no reset and only datapath, and are not run from X on
-       their own.
-   * - The X-start check sees a missing reset only at checked outputs
-     - Six of eight single-reset removals by ``make gate-reset-break`` were not
-       found, because the unknown value was masked or did not reach a checked
-       output in 128 idle cycles. ``fe_lms`` is not a checked output, because
-       it leaves an unreset five-stage copy of ``CTRL.EST_LMS`` and is read
-       only together with ``fe_slot_use``.
+   * - The X-start check rests on known samples at two inputs
+     - The guard decides on the out-of-band power and the estimator error,
+       and the estimator state follows the reserved sample codes, so
+       ``oob_data`` of ``mk_guard`` and ``fe_slot_code`` of ``mk_nlms`` are
+       driven with known values although their sources are data
+       (Merak-TIADC Build and Check Flow, section 11.3). ``mk_farrow_est``
+       takes the slot lanes and phases in every cycle, because it sees them
+       qualified only one cycle later through ``gd_slot_accept``, and
+       ``mk_nlms`` takes ``fe_read_lane``, a lane pipeline without reset, in
+       every cycle. The kept
+       modules of the stage hold no reset and only datapath, and are not
+       run from X on their own.
+   * - Three single-reset removals cannot be seen at any port
+     - ``make gate-reset-break`` passes with the reset of ``fill_reg[5]`` of
+       ``mk_calsched``, ``issue_item_reg[0]`` of ``mk_pbank`` or
+       ``pass_age_reg[8]`` of ``mk_farrow_est`` taken out.
+       ``LEAD`` resets to 0, for which every fill count lets the entry
+       through, and every change of ``LEAD`` clears ``fill_reg`` before the
+       new lead is compared with it. Every commit sets ``issue_item_reg`` to
+       0 in its first cycle, and the item count is read only while items are
+       issued. ``pass_started_reg`` resets to 0, so a pass starts in the
+       first cycle after reset and loads ``pass_age_reg`` before its value
+       is read. In each case the unknown value never reaches a port, so no
+       check at the ports can find it.
+   * - The X-start check was not run on three netlists
+     - The ``mk_nlms`` and ``mk_bweq`` netlists of the present RTL were not
+       ready during the session, and the stage netlist was not synthesized,
+       so these units, the glue wiring check and the removals
+       ``nlms_busy``, ``bweq_window_valid`` and ``stage_tag_valid`` were
+       not run (Merak-TIADC Build and Check Flow, section 11.4).
    * - ``cal_inject``, ``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are
        gated by ``rst_n``
      - Each leaves its register through an AND with ``rst_n``, because the

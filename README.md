@@ -74,7 +74,7 @@ target named beside it. Targets are the customer's requirements.
 | Subfilter responses | bound of the Estimator specification, section 3.3 | largest error 2.7e-5 at any reference frequency | `make coeffs-check` |
 | Synthesis at 1875 ps, slow corner setup and fast corner hold | no negative slack | every unit met; least setup slack `mk_farrow_est` +2.5 ps, least hold slack `mk_calsched` +1.4 ps (repaired in layout); `mk_nlms` +155.0 / +36.7 ps at 291,874 cells, full stage +59.4 / +36.7 ps at 1,983,885 cells, `mk_bweq` +574.9 / +36.7 ps at 178,543 cells; 1 h 2 min and 6.2 GB peak for a run that reused the unchanged netlists of an earlier full run (table in `doc/flow.rst`, section 6.5) | `make synth` |
 | Layout at 1875 ps | every net routed, no router DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by `mk_ingest` +958.1 / +27.6 ps, `mk_ogcorr` +174.6 / +39.2 ps and `mk_calsched` +163.7 / +2.2 ps whole, and by `mk_guard_resid` (8.9 % of `mk_guard`) +72.2 / +45.4 ps, `mk_pbank_div` (9.0 % of `mk_pbank`) +688.0 / +28.5 ps and `mk_gsi_agsi` at one slot +158.0 / +32.0 ps, 0 DRC each; `mk_axis_out` misses hold at its macro write-data pins after two attempts (-20.9 ps at the repair's buffer limit); `mk_regs` and `mk_guard_wdog` unfinished, other runs not made (`doc/flow.rst`, sections 7.4 and 7.5) | `make pnr-unit RUN=<run>` |
-| Gate level | one top-level test beat for beat with the model, control outputs known after reset from X | `top.smoke` and `top.mode_change` exact with the `mk_ingest`, `mk_calsched`, `mk_ogcorr`, `mk_regs`, `mk_pbank` and `mk_guard` netlists, the stage's own module and its Pass 1 slot 2 and Pass 2 lane modules, each in an otherwise RTL design, and `top.smoke` with the `mk_axis_out` netlist; the glue netlist differs in `top.mode_change` because it drops the `STAGE` parameter; `mk_farrow_est`, `mk_nlms`, `mk_bweq`, the aGSI module and Pass 1 slots 0 and 1 not run; X-start check passed on every unit netlist, the stage's own module and the glue wiring (`doc/flow.rst`, section 11.4) | `make gate`, `make gate-reset` |
+| Gate level | one top-level test beat for beat with the model, control outputs known after reset from X | `top.smoke` and `top.mode_change` exact with the `mk_ingest`, `mk_calsched`, `mk_ogcorr`, `mk_regs`, `mk_pbank` and `mk_guard` netlists, the stage's own module and its Pass 1 slot 2 and Pass 2 lane modules, each in an otherwise RTL design, and `top.smoke` with the `mk_axis_out` netlist; the glue netlist differs in `top.mode_change` because it drops the `STAGE` parameter; `mk_farrow_est`, `mk_nlms`, `mk_bweq`, the aGSI module and Pass 1 slots 0 and 1 not run; X-start check with valid inputs rising over unknown data passed on the `mk_ingest`, `mk_calsched`, `mk_axis_out`, `mk_ogcorr`, `mk_regs`, `mk_pbank` and `mk_farrow_est` netlists of the present RTL and on `mk_guard` with a reset of one edge; `mk_nlms`, `mk_bweq`, the stage and the glue not run; 7 of 10 single-reset removals found, the 3 missed cannot reach a port (`doc/flow.rst`, section 11.4) | `make gate`, `make gate-reset`, `make gate-reset-break` |
 | Bandwidth model | (no target) | 58.29 dB in auto mode, 59.85 dB with the plant's parameters against 59.8 dB for the double-precision model; 60.5 dB in the study with the committed tables | `make test T=top.bandwidth`, `make study` |
 
 Thirteen estimator runs at Msigma 63 or with the bandwidth model, and LMS at

@@ -172,12 +172,16 @@ class Top:
         inject_cfg = self.regs.config()
         # A read with its setup phase in the last reset cycle returns the
         # values of that cycle. After a reset of one cycle these are the
-        # values the run before the reset left.
+        # values the run before the reset left. After a longer one the pass
+        # of cycle 0 is already pending, so est_busy reads high.
         first = stim.apb.get(0)
         if first is not None and first[0] == "Q":
-            source = before_reset if before_reset is not None else self
             self.cycle = -1
-            records.append(source.read_record(0, first[1]))
+            if before_reset is not None:
+                records.append(before_reset.read_record(0, first[1]))
+            else:
+                self.estimator.start_pass(0, inject_cfg)
+                records.append(self.read_record(0, first[1]))
         for cycle in range(cycles):
             self.cycle = cycle
             cfg = self.regs.config()

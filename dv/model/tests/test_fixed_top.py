@@ -681,14 +681,47 @@ def test_replay_command_line(tmp_path):
     # Instants 0, 7, 14 | 21, 28 | 35, 42 and the DAC at phases 0, 0.59375
     # and 0.1875 of a turn: 1024, round(1024 * -0.8315) and round(1024 * 0.3827)
     # The read has its setup phase in the last reset cycle, so STATUS reads
-    # its reset value
+    # its reset value with the pass of cycle 0 pending
     assert expected.read_text().splitlines() == [
-        "I 2 4081 400 0", "Q 2 034 00000008 0", "I 3 1020 cad 0", "I 4 0408 188 0"]
+        "I 2 4081 400 0", "Q 2 034 0000000c 0", "I 3 1020 cad 0", "I 4 0408 188 0"]
 
     source.write_text("R 0\nC 1 1 0000 00 1\n")
     result = subprocess.run([sys.executable, "-m", "dv.model.replay", str(source), str(expected)],
                             cwd=Path(__file__).resolve().parents[3], capture_output=True, text=True)
     assert result.returncode == 1 and "48 hex digits" in result.stderr
+
+
+def test_status_read_in_last_reset_cycle():
+    # The pass of cycle 0 is pending from the first reset edge, so a read with
+    # its setup phase in the last cycle of a reset of 2 or 4 cycles returns
+    # 0x0000000C. A one-cycle reset reaches the registers only at the end of
+    # its cycle, so the read returns the value from before the reset. There a
+    # manual commit has made bank B active and no pass holds slots (0x9).
+    timeline = Timeline(reset_cycles=2)
+    timeline.read(REG_STATUS)
+    reads = [timeline.cycle]
+    for cycle in range(300):
+        if cycle in (1, 2):
+            timeline.write(*{1: (REG_CTRL, 2), 2: (REG_CMD, 1)}[cycle])
+        if cycle == 299:
+            timeline.read(REG_STATUS)
+            reads.append(timeline.cycle)
+        timeline.port(valid=0)
+
+    timeline.reset(1)
+    timeline.read(REG_STATUS)
+    reads.append(timeline.cycle)
+    idle(timeline, 20, valid=0)
+
+    timeline.reset(4)
+    timeline.read(REG_STATUS)
+    reads.append(timeline.cycle)
+    idle(timeline, 4, valid=0)
+
+    lines = replay(timeline.text())
+    values = {int(fields[1], 16): (int(fields[3], 16), int(fields[4], 16))
+              for fields in (line.split() for line in lines) if fields[0] == "Q"}
+    assert [values[cycle] for cycle in reads] == [(0xC, 0), (0x9, 0), (0x9, 0), (0xC, 0)]
 
 
 def test_timer_and_model_change_commits():

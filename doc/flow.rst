@@ -866,7 +866,8 @@ table (``pnr_table.md``) for the README.
 The figures below come from ``make pnr-unit RUN=<run>``, ``mk_ogcorr`` on a
 copy of the tree at commit ``4942a30``, ``mk_ingest`` on a copy at commit
 ``5f61dff`` (after its codes were reset with their tag) and the other runs on
-a copy at commit ``157ea5c`` with the configs of this section. The machine has
+a copy at commit ``157ea5c`` with the configs of this section, and
+``mk_bweq_lane`` on a copy at commit ``0d1668a`` with four threads. The machine has
 8 cores and was shared with other builds at a load average of 11 to 27, and
 up to four runs went side by side with ``NUM_CORES=3`` (``mk_ogcorr`` and
 the first ``mk_ingest`` ran alone with eight threads). Slack is taken after routing,
@@ -938,6 +939,16 @@ synthesis to the final report. The table is the reStructuredText output of
      - 0
      - 1 h 50 min, 3.9 GB
      - met
+   * - ``mk_bweq_lane``
+     - ``mk_bweq``
+     - ``mk_gsi_tap_sum``, 1 of 16, 6.9 % of 178,543 cells, HALF=17 TABLE_HALF=17 TAP_W=24 SAMPLE_W=18 OUT_W=16 ROUND_SHIFT=21 TAPS_0=TIMING_SLOTS TAPS_1=BAND_SLOTS
+     - 12,372
+     - 13,083
+     - +81.1 ps
+     - +60.7 ps
+     - 0
+     - 2 h 50 min, 4.4 GB
+     - met
    * - ``mk_ogcorr``
      - ``mk_ogcorr``
      - whole unit
@@ -967,6 +978,13 @@ beside other layouts. Its clock tree step repaired hold with 8 buffers at 20
 register endpoints, its worst hold path at the fast corner ends at the
 write-address pins of a register-file macro, and its setup slack at the fast
 corner and hold slack at the slow corner are +569.8 ps and +21.1 ps.
+
+``mk_bweq_lane`` ran alone among the layouts, with four threads, on a machine
+whose other six cores were loaded by simulation and synthesis builds at a
+load average of 20 to 65, so its time is an upper bound. Detailed routing
+needed six iterations (1,222, 89, 33, 1, 1 and 0 violations) and peaked at
+4.4 GB, and its setup slack at the fast corner and hold slack at the slow
+corner are +705.1 ps and +71.6 ps.
 
 ``mk_axis_out`` does not complete after two attempts. Its FIFO RAM takes the
 write data straight from the ports ``s_out_data`` and ``s_out_tag``, whose
@@ -1111,11 +1129,10 @@ in the session is not counted as an attempt.
        at 90 %, although global routing had no overflow at 39 % utilization,
        so the run could not finish in the session. Its floorplan has since
        been changed (section 7.5.1) and the run has not been made again.
-   * - ``mk_bweq_lane``, ``mk_nlms_loop``, ``mk_nlms_norm``,
-       ``mk_gsi_pass1_slot2``
-     - 12,372, 23,008, 39,367, 39,483
-     - not started, because they could not finish in the session beside the
-       runs above
+   * - ``mk_nlms_loop``, ``mk_nlms_norm``, ``mk_gsi_pass1_slot2``
+     - 23,008, 39,367, 39,483
+     - not started, because layouts run one at a time and these could not
+       finish beside the runs above
    * - ``mk_guard_oob``
      - 45,109
      - above 40,000 cells, and ``mk_guard_oob`` has no parameter for a

@@ -111,16 +111,18 @@ are reported without failing it. The open items are listed in the table.
        the Build and Check Flow (sections 6.5 and 11.4) are of the earlier
        RTL.
    * - Layout covers part of the design
-     - Six runs meet every layout check (Merak-TIADC Build and Check Flow,
+     - Seven runs meet every layout check (Merak-TIADC Build and Check Flow,
        section 7.4): ``mk_ingest``, ``mk_ogcorr`` and ``mk_calsched`` whole,
-       and ``mk_guard_resid``, ``mk_pbank_div`` and ``mk_gsi_agsi`` at one
-       slot (8.9 % of ``mk_guard``, 9.0 % of ``mk_pbank``, 0.6 % of the
-       stage). ``mk_axis_out`` missed hold in two attempts on its earlier
+       and ``mk_guard_resid``, ``mk_pbank_div``, ``mk_bweq_lane`` and
+       ``mk_gsi_agsi`` at one slot (8.9 % of ``mk_guard``, 9.0 % of
+       ``mk_pbank``, 6.9 % of ``mk_bweq``, 0.6 % of the stage). The
+       ``mk_calsched`` and ``mk_ingest`` runs are of their RTL before the
+       reference configuration error was added. ``mk_axis_out`` missed hold in two attempts on its earlier
        RTL and is to be laid out again (item above).
        ``mk_regs`` and ``mk_guard_wdog`` (second attempts) did not finish in
        the session, and ``mk_cos_lookup`` did not route in time.
-       ``mk_bweq_lane``, ``mk_nlms_loop``, ``mk_nlms_norm`` and
-       ``mk_gsi_pass1_slot2`` were not run. ``mk_guard_oob`` (45,109 cells),
+       ``mk_nlms_loop``, ``mk_nlms_norm`` and ``mk_gsi_pass1_slot2`` were
+       not run, and ``mk_guard`` and ``mk_pbank`` have no run as whole units. ``mk_guard_oob`` (45,109 cells),
        Pass 1 slot 0, one Pass 2 lane and aGSI at three slots are above
        40,000 cells and were not run. The logic of the larger units outside
        their sub-modules has no layout run (section 7.5).

@@ -644,6 +644,14 @@ The notes below go with the table.
   ``s_apb_paddr`` to the read-data register has +725.3 ps. Synthesis took
   3 min 40 s and 0.2 GB, and each corner 1 min 48 s and 1 min 33 s at
   0.3 GB, on the shared machine.
+* The ``mk_guard`` row is from the RTL before the reference configuration
+  error and the single-sum divergence decision of the watchdog. On the
+  present RTL, ``make synth-unit UNIT=mk_guard`` gives 65,271 cells and
+  9,202 um2, with +92.2 ps of setup slack at the slow corner and +36.7 ps of
+  hold slack at the fast corner. Its worst setup paths run from
+  ``nl_test_error`` to the outlier run counters of ``mk_guard_resid``.
+  Synthesis took 9 min 41 s and 0.5 GB, and each corner 23 s and 21 s at
+  0.4 GB, on the shared machine.
 
 7. Layout
 =========

@@ -201,16 +201,24 @@ are reported without failing it. The open items are listed in the table.
        section 11). ``top.bandwidth`` reads 58.29 dB in auto mode and 59.85 dB
        with the plant's parameters (``make test T=top.bandwidth``). A smaller
        ``MU`` after acquisition was not tried.
-   * - ``mk_guard`` misses setup after the reference error change
-     - ``make synth-unit UNIT=mk_guard`` on the present RTL gives 63,045
-       cells and -46.4 ps of setup slack at the slow corner (2,337 failing
-       endpoints), and +36.7 ps of hold at the fast corner. The worst paths
-       run from ``cfg_wdog_mult`` through the divergence decision of the
-       watchdog into its candidate copy and floor, which the change does not
-       touch. The same command on the RTL before the change gives 63,652
-       cells and +35.8 ps, as in Merak-TIADC Build and Check Flow, section
-       6.5, so the mapping of the unchanged path moved with the netlist. The
-       path is not yet fixed in the RTL.
+   * - ``mk_guard`` is timed after the watchdog change by its unit run only
+     - The divergence decision of the watchdog is taken from the borrow of
+       one sum, ``WMULT*F - 16*R``, so the product and the compare map to
+       one adder tree. Before this change ``make synth-unit UNIT=mk_guard``
+       gave -46.4 ps of setup slack at the slow corner (2,337 failing
+       endpoints) on paths from ``cfg_wdog_mult``. It now gives 65,271 cells
+       and +92.2 ps of setup slack at the slow corner with no failing
+       endpoint, and +36.7 ps of hold at the fast corner. The worst
+       watchdog endpoints (the floor) have +120.0 ps. The old and new
+       ``mk_guard_wdog`` were proved equivalent with eqy, with all 26
+       partitions proved by its SAT strategy at induction depth 5, which is
+       an unbounded result. A copy with the residual term off by one fails
+       the same check. The check was run by hand and is not kept in the
+       repository. The nine ``mk_nlms`` unit tests, which contain
+       ``mk_guard``, pass (``make test T='mk_nlms.*'``). No formal check
+       covers ``mk_guard``. The full ``make synth`` of Merak-TIADC Build and
+       Check Flow, section 6.5, the top-level tests and layout were not run
+       on this RTL.
    * - The phase step rule of the reference is not checked
      - Merak-TIADC Estimator, section 10.1, requires the step ``16*Msigma*F``
        of one sub-ADC to stay away from 0 and half a turn. Only the band rule

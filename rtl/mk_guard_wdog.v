@@ -96,10 +96,13 @@ module mk_guard_wdog (
   assign window_end = window_last && !freeze_reg;
 
   // Divergence against the floor
-  wire [SCALED_W-1:0] scaled_residual = {{MULT_W - 4{1'b0}}, residual, 4'b0000};
-  wire [SCALED_W-1:0] scaled_floor = cfg_wdog_mult * floor_reg;
+  // The decision is the borrow of one sum, M * floor - 16 * residual, in place
+  // of a compare after the product. The extra compare broke setup here.
+  wire [SCALED_W:0] floor_margin =
+      cfg_wdog_mult * floor_reg - {{MULT_W - 3{1'b0}}, residual, 4'b0000};
+  wire above_floor = floor_margin[SCALED_W];
 
-  assign wd_diverge = window_end && (scaled_residual > scaled_floor) && (residual >= DIVERGE_MIN);
+  assign wd_diverge = window_end && above_floor && (residual >= DIVERGE_MIN);
   assign clean_end  = window_end && !wd_diverge;
 
   wire [LEVEL_W-1:0] floor_rise = floor_reg + ((residual - floor_reg) >> FLOOR_SHIFT);

@@ -225,8 +225,9 @@ Test names are formed as below.
    * - top-level run
      - ``top.<name>``
 
-Every testbench is built with ``--binary --assert --timing -Wno-fatal
---x-assign unique --x-initial unique -O2 -j 2`` and, in ``make test``,
+Every testbench is built with ``--assert --timing -Wno-fatal --x-assign
+unique --x-initial unique -O2 -j 2``, in two steps as in section 9.1, and, in
+``make test``,
 ``--coverage-line --coverage-user``, so ``make coverage`` can take the same
 runs (section 4.1). Each run is made from the repository root with ``+verilator+rand+reset+2``, ``+verilator+seed+1`` (``SEED=`` on the
 make command line, or the test line's own seed plusarg) and
@@ -247,8 +248,9 @@ target. Any other failure does. The last line of the output is
 4.1 Scheduling and Coverage Build
 ---------------------------------
 
-``scripts/run_tests.py --jobs N`` keeps at most N cores busy, where a build
-holds two and a run or a step holds one. ``make test`` sets N to the core
+``scripts/run_tests.py --jobs N`` keeps at most N cores busy, where the C++
+compile of a split model holds two and a Verilator step, a one-file compile,
+a run or a step holds one. ``make test`` sets N to the core
 count (``JOBS=`` on the make command line). Builds start with the top-level
 testbench, because it is the largest, and the runs of a testbench start as
 soon as its build is done, the longest runs of the last results first. Each
@@ -1270,9 +1272,10 @@ lines. A later draw needs ``--add N`` and only appends rows.
 ``make mutants`` runs ``scripts/run_mutants.py``. It first runs every named
 test on a clean copy of the tree, in one call of the test runner that uses
 every core, then applies each row to its own copy in ``build/mutants/<id>/``
-and runs its test there. Rows run side by side, one for every two cores, and
-the rows whose waiver names an equivalence proof start first, because the
-proof is the longest step. Only a failing test run,
+and runs its test there. Rows run side by side, one on each core, and the
+rows whose waiver names an equivalence proof start first, because the proof
+is the longest step, followed by the others in order of their test's build
+and run time in the baseline, longest first. Only a failing test run,
 including its cycle watchdog, is a kill. A build error, a line that no longer
 holds the old text, an empty test column, a test that fails on the clean tree
 and a wall-clock time-out are reported and fail the target, and so do any

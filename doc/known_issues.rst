@@ -139,10 +139,15 @@ are reported without failing it. The open items are listed in the table.
        -160.3 ps when the session ended. The register leaves the path
        1,312.5 ps after the input delay, against 750 ps before, but ``make
        pnr-unit RUN=mk_regs`` has not been run on the present RTL.
-   * - ``mk_cos_lookup`` does not route in the session
+   * - ``mk_cos_lookup`` has no layout
      - Its first detailed routing iteration took 80 minutes with three
        threads at 39 % utilization and left more than 7,400 violations, with
-       no overflow in global routing. A lower utilization is the next try.
+       no overflow in global routing. The cause is pin access on M2 between
+       densely packed table gates, and the run config now sets 25 %
+       utilization, a placement density of 0.45 and cell padding (Merak-TIADC
+       Build and Check Flow, section 7.5.1). A reduced copy of the table
+       routes with fewer violations at the new floorplan, but the full run
+       has not been made again.
    * - Gate-level simulation covers part of the design
      - ``make gate`` matched the model exactly in ``top.smoke`` and
        ``top.mode_change`` with the ``mk_ingest``, ``mk_calsched``,
@@ -269,8 +274,15 @@ are reported without failing it. The open items are listed in the table.
      - ``top.msigma_sweep`` runs 9 to 7 and 63 to 7 at every residue, and 7
        to 9 and 7 to 7 at a few. All four pairs at every residue are run
        only by the ``mk_calsched`` unit test and the model test.
-   * - CI time on two cores is not measured on the present design
-     - ``.ci/run`` took 109 minutes on two cores on a commit before the last
-       top-level tests were added, and 24 minutes on eight cores at commit
-       ``01dad1b`` (Merak-TIADC Build and Check Flow, section 10.3). The
-       present design, with two soak runs more, was not run on two cores.
+   * - CI on two cores is measured at the limit and the cuts are not
+       measured
+     - ``.ci/run`` at commit ``0d1668a`` passed on two cores in 7,203 s, 3 s
+       over two hours, with the other six cores of the machine loaded by
+       builds and layout and less than 3 GB of memory free (Merak-TIADC Build
+       and Check Flow, section 10.3). The build and run time was then cut
+       (compiler cache, Verilator and C++ compile as separate steps, unit
+       models at ``-O0``, mutant rows one per core and longest first, two
+       checks side by side), with each cut measured on its own piece, and the
+       whole run on two cores is estimated at about 77 minutes from processor
+       times (section 10.5). That estimate has not been measured by a
+       two-core run.

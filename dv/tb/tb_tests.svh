@@ -509,6 +509,9 @@ task automatic test_ovr_reserved();
   expect_counter(REG_CNT_REJ_OVR, 1, "CNT_REJ_OVR");
   expect_read(REG_OVR_STATUS, 1 << lane, "OVR_STATUS");
   apb_write(REG_CMD, 1 << CMD_OVR_CLEAR);
+  // The clear acts in the cycle after the write, which a back-to-back read
+  // samples in its setup phase, so the check waits for it
+  tick();
   expect_read(REG_OVR_STATUS, 0, "OVR_STATUS after OVR_CLEAR");
   finish();
 endtask

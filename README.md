@@ -67,7 +67,7 @@ target named beside it. Targets are the customer's requirements.
 | Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` |
 | Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB of target 1 | with 0.14 LSB rms thermal noise at four seeds, worst seed 4 for parameters (largest move 6.91e-4 from the converged mean), worst seed 3 for SNDR (57.42 dB against 57.79 dB), every replaced sample rejected, both clipping bursts and every tone beat flagged | `make test T='top.target3_robustness*'` |
 | Target 4, latency | fixed, at most 120 cycles with six iterations | 107 cycles in all 112 mode settings tried | `make test T=top.target4_latency` |
-| Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response of every top-level test | `make test` |
+| Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, of every top-level test | `make test` |
 | Block-parallel form | within 1 dB of the sequential aGSI | 60.9 dB against 61.1 dB in the target 1 case, worst shortfall 0.4 dB over Msigma 7, 9, 11, 63 | `make study` |
 | Code coverage | 90% of RTL lines and branches | 100.0% of line points (395), 100.0% of branch points (449), all 30 test plan cover points hit, in the CI run at commit `01dad1b` | `make coverage` |
 | Formal | ordering, ownership, nothing lost, progress | 4 unbounded proofs with their cover runs (FIFO order and stability, reserved spacing, one update in flight with no stale write-back, bank hold-off, commit progress and rollback order) | `make formal` |

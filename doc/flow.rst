@@ -1088,6 +1088,37 @@ from the ports remain at down to -6.1 ps, while every macro pin has at least
 +60.5 ps. The repair used 1,074 buffers of the resizer's allowance of about
 1,270 (20 % of the instances), so the repair after routing has little room.
 
+The full run was then made twice on this RTL with ``make pnr-unit
+RUN=mk_axis_out``, alone among the layouts with four threads. Both completed
+the clock tree step and global routing without overflow, and both stopped in
+the first iteration of detailed routing with ``DRT-0255``, no path to some
+pins of the register-file macros. The table lists them.
+
+.. list-table:: Layout attempts of mk_axis_out with a write register
+   :header-rows: 1
+
+   * - Attempt
+     - Floorplan
+     - Hold buffers of the clock tree step
+     - Setup after the clock tree step, WC
+     - Outcome
+   * - first, ``syn/config.mk``
+     - 40 % utilization, 2 um macro halo, 73.8 um die
+     - 1,074
+     - +296.4 ps
+     - ``DRT-0255`` on 9 nets at the pins of two macros (write data, read
+       data, clock), 22 min
+   * - second, ``syn/pnr/mk_axis_out.mk``
+     - 30 % utilization, 6 um macro halo, 84.6 um die
+     - 1,197
+     - +330.8 ps
+     - ``DRT-0255`` on 5 nets at the read-data pins of one macro, 20 min
+
+The wider halo and die did not remove the failure, so the channel width
+between macros is not its cause. Global routing used at most 19 % of any
+layer. The cause was not found in the session, and the unit has no layout
+figure.
+
 These figures come from OpenSTA in OpenROAD with placement parasitics, before
 the repair on the snapshot that the flow writes with ``CTS_SNAPSHOTS=1`` and
 after it on the database of the clock tree step. For the first form, the
@@ -1155,9 +1186,10 @@ in the session is not counted as an attempt.
        at one slot.
    * - ``mk_axis_out``
      - 2,949
-     - both attempts stopped in the clock tree step at the hold of the macro
-       write-data pins (section 7.4). The RTL has changed since, and the
-       layout is to be run again.
+     - both attempts on the earlier RTL stopped in the clock tree step at the
+       hold of the macro write-data pins, and both attempts on the RTL with
+       the write register stopped in detailed routing with no path to some
+       macro pins (section 7.4)
    * - glue of ``mk_top``
      - 0
      - instances and wires only, so there is nothing to place

@@ -91,7 +91,7 @@ are reported without failing it. The open items are listed in the table.
        about -40 dBFS in the RTL and the model alike. Only target 1 checks
        the spur limit, and target 3 checks SNDR only, as the requirements
        state.
-   * - ``mk_axis_out`` is to be laid out again after its RAM write change
+   * - ``mk_axis_out`` does not route after its RAM write change
      - Two layout attempts missed hold at the macro write-data pins, because
        the FIFO RAM took its write data straight from ``s_out_data`` and
        ``s_out_tag``. The second stopped at the buffer limit at -20.9 ps
@@ -105,8 +105,14 @@ are reported without failing it. The open items are listed in the table.
        corner and uses 1,074 of about 1,270 allowed hold buffers. These
        inputs, like those of every unit, have a minimum input delay of
        93.75 ps from the ideal clock edge against a clock that arrives
-       120 ps or more later. The full layout has not been run on this RTL.
-       ``make synth-unit`` gives -1.4 ps of hold at the macro write pins with
+       120 ps or more later. Two layout attempts on this RTL (``make pnr-unit
+       RUN=mk_axis_out``) completed the clock tree step with 1,074 and 1,197
+       hold buffers and no overflow in global routing, and both stopped in
+       detailed routing because no path was found to some macro pins
+       (``DRT-0255`` on 9 and 5 nets, write data, read data and clock), first
+       at 40 % utilization with a 2 um macro halo and then at 30 % with a
+       6 um halo (``syn/pnr/mk_axis_out.mk``). The cause is not found, and
+       the unit has no layout figure. ``make synth-unit`` gives -1.4 ps of hold at the macro write pins with
        ideal clocks, and the synthesis table and the gate-level results of
        the Build and Check Flow (sections 6.5 and 11.4) are of the earlier
        RTL.

@@ -1504,6 +1504,14 @@ ran one after the other at these commits.
        top-level build passed its 2,400 s limit, and the ``mk_calsched``
        proof passed the 600 s limit of that time. Unit tests, lint and elab
        passed (``mk_top`` 369 s, stage 659 s)
+   * - 8
+     - ``de623b8``
+     - 37 min (2,205 s)
+     - fresh clone, empty ``HOME``, with the split builds and compiler cache
+       of section 10.5, beside one other top-level build and for its first
+       20 minutes a layout run. Lint, test (81 runs, 13 known failures),
+       elab, formal (8 runs), mutants (33 killed) and coverage (100% of
+       lines and branches) passed, and the cache served 447 of 694 compiles
    * - 2
      - ``0d1668a``
      - 120 min (7,203 s)

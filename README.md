@@ -69,9 +69,9 @@ target named beside it. Targets are the customer's requirements.
 | Target 4, latency | fixed, at most 120 cycles with six iterations | 107 cycles in all 112 mode settings tried | `make test T=top.target4_latency` |
 | Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, of every top-level test | `make test` |
 | Block-parallel form | within 1 dB of the sequential aGSI | 60.9 dB against 61.1 dB in the target 1 case, worst shortfall 0.4 dB over Msigma 7, 9, 11, 63 | `make study` |
-| Code coverage | 90% of RTL lines and branches | 100.0% of line points (395), 100.0% of branch points (449), all 30 test plan cover points hit, in the CI run at commit `01dad1b` | `make coverage` |
+| Code coverage | 90% of RTL lines and branches | 100.0% of line points (378), 100.0% of branch points (437), all 30 test plan cover points hit, in the CI run at commit `de623b8` | `make coverage` |
 | Formal | ordering, ownership, nothing lost, progress | 4 unbounded proofs with their cover runs (FIFO order and stability, reserved spacing, one update in flight with no stale write-back, bank hold-off, commit progress and rollback order) | `make formal` |
-| Mutants | 30 one-line faults and each unit's share, survivors killed, proved equivalent or waived (at most 2) | 33 rows, all 33 killed, none proved equivalent or waived, in the CI run at commit `01dad1b` | `make mutants` |
+| Mutants | 30 one-line faults and each unit's share, survivors killed, proved equivalent or waived (at most 2) | 33 rows, all 33 killed, none proved equivalent or waived, in the CI run at commit `de623b8` | `make mutants` |
 | Subfilter responses | bound of the Estimator specification, section 3.3 | largest error 2.7e-5 at any reference frequency | `make coeffs-check` |
 | Synthesis at 1875 ps, slow corner setup and fast corner hold | no negative slack | one `make synth` run before the fixes of this release met in every unit (least setup slack `mk_farrow_est` +2.5 ps, least hold slack `mk_calsched` +1.4 ps; `mk_nlms` +155.0 / +36.7 ps at 291,874 cells, full stage +59.4 / +36.7 ps at 1,983,885 cells, `mk_bweq` +574.9 / +36.7 ps at 178,543 cells; 1 h 2 min, 6.2 GB peak, `doc/flow.rst`, section 6.5); the units changed since, each by `make synth-unit`: `mk_regs` +716.5 / +52.0 ps at 29,496 cells, `mk_guard` +92.2 / +36.7 ps at 65,271, `mk_calsched` +91.3 / +1.4 ps at 10,000, `mk_ingest` +1161.3 / +36.7 ps at 4,678, `mk_axis_out` +399.4 / -1.4 ps at 5,195 (hold at its macro write pins with ideal clocks, met at the fast corner after the clock tree step of a check run); `make synth` not run again on the present RTL | `make synth`, `make synth-unit UNIT=<unit>` |
 | Layout at 1875 ps | every net routed, no router DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by `mk_ingest` +958.1 / +27.6 ps, `mk_ogcorr` +174.6 / +39.2 ps and `mk_calsched` +163.7 / +2.2 ps whole (the first and last on their RTL before the reference configuration error), and by `mk_guard_resid` (8.9 % of `mk_guard`) +72.2 / +45.4 ps, `mk_pbank_div` (9.0 % of `mk_pbank`) +688.0 / +28.5 ps, `mk_bweq_lane` (6.9 % of `mk_bweq`) +81.1 / +60.7 ps and `mk_gsi_agsi` at one slot +158.0 / +32.0 ps, 0 DRC each; `mk_axis_out` missed hold at its macro write-data pins in two attempts on its earlier RTL, and after its RAM write change met hold at the clock tree step but stopped in detailed routing with no path to some macro pins in two attempts; `mk_regs` not laid out on its registered read path; other runs not made (`doc/flow.rst`, sections 7.4 and 7.5) | `make pnr-unit RUN=<run>` |

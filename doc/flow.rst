@@ -23,7 +23,7 @@ that needs it.
      - Used by
    * - Verilator
      - 5.052
-     - lint, test, mutants
+     - lint, test, mutants, coverage, gate
    * - slang
      - 11.0
      - lint
@@ -41,13 +41,18 @@ that needs it.
      - test, coeffs-check, study, mutants
    * - Icarus Verilog
      - 13.0
-     - gate-reset
+     - gate-reset, gate-reset-break
 
 2. Targets
 ==========
 
-The table lists every target. ``make ci`` runs lint, test, elab, formal,
-mutants and coverage, and it is the command that continuous integration runs.
+The table lists the targets of the flow. ``make ci`` runs lint, test, elab,
+formal, mutants and coverage, and it is the command that continuous
+integration runs. The parts of lint (``lint-verilator``,
+``lint-verilator-top``, ``lint-verilator-stage``, ``lint-slang``,
+``lint-verible`` and ``lint-style``) can be run alone, and ``make clean``
+removes the synthesis, layout, lint, elaboration, test, mutant, formal and
+coverage folders under ``build/``.
 
 .. list-table:: Make targets
    :header-rows: 1
@@ -81,10 +86,14 @@ mutants and coverage, and it is the command that continuous integration runs.
    * - ``synth-stage``
      - synthesis of one full-size ``mk_gsi_stage`` and its slow-corner timing
      - no
+   * - ``synth-stage-netlist``
+     - the stage netlist of ``synth-stage``, without timing
+     - no
    * - ``synth``
-     - every unit of ``mk_top`` at full size and the stage, side by side
-       under a memory bound, then the top-level glue and the table of
-       section 6
+     - every unit of ``mk_top`` and the stage at full size, at most four steps
+       at a time, then the top-level glue and the table of section 6.3. It
+       fails when a step fails or a figure is missing, never on a negative
+       slack
      - no
    * - ``synth-unit UNIT=<module>``
      - synthesis of one unit from ``rtl/<module>.f``, setup at the slow
@@ -112,8 +121,9 @@ mutants and coverage, and it is the command that continuous integration runs.
      - collects the unit figures into ``build/syn/synth_table.txt``
      - no
    * - ``pnr``
-     - every unit through the stock layout flow, one run at a time
-       (section 7)
+     - every run of section 7.1 through the stock layout flow, one at a time,
+       then ``pnr-table``. It fails when a run stops or misses a check of
+       section 7.3
      - no
    * - ``pnr-unit RUN=<run>``
      - one layout run and its corner report
@@ -313,20 +323,25 @@ the synthesis step of the stock OpenROAD flow for ASAP7, and the netlist of
 each is timed by OpenSTA. The glue of ``mk_top`` is then synthesized with
 every unit as a black box, and the table of every unit is written last.
 ``make synth`` runs all of it unattended and fails when a step fails or a
-figure is missing. Flow products stay under ``build/syn/``, and nothing is
-copied from the flow into the repository.
+figure is missing. It does not fail on a negative slack (section 6.3). Flow
+products stay under ``build/syn/``, and nothing is copied from the flow into
+the repository.
 
 6.1 Units
 ---------
 
 Every run uses ``syn/config.mk`` and ``syn/constraint.sdc``. The config reads
-the unit's file list (``rtl/<unit>.f`` from the repository root, where the
-flow drops the ``+incdir`` and ``-f`` lines), selects the slang front end, the
-slow (WC) and fast (BC) NLDM corners with RVT cells and ``SYNTH_ARGS =
--noabc``, and names the register-file macro ``fakeregfile_64x64`` in
-``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The flow reads the macro as a
-black box, and the timing reads its Liberty view at both corners. The units
-are listed below.
+the sources of the unit's file list (``rtl/<unit>.f`` from the repository
+root, without its ``+incdir`` and ``-f`` lines), selects the slang front end,
+the slow (WC) and fast (BC) NLDM corners with the platform's RVT cells and
+``SYNTH_ARGS = -noabc``, and names the register-file macro
+``fakeregfile_64x64`` in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The flow
+reads the macro as a black box, and the timing reads its Liberty view at both
+corners. The config also clears ``ADDER_MAP_FILE``, so the flow extracts no
+full adders and no run maps the library's full-adder cell. The unit runs and
+the layout runs raise ``SYNTH_MEMORY_MAX_BITS`` to 40,000, because the flow
+counts the quarter-wave cosine table (2048 x 17 bits) as a memory although it
+maps it to gates. The units are listed below.
 
 .. list-table:: Units of make synth
    :header-rows: 1
@@ -341,16 +356,21 @@ are listed below.
      - ``make synth-unit UNIT=<unit>``, flat, ABC speed script
    * - ``mk_gsi_stage`` (stage 1)
      - ``rtl/mk_gsi_stage.f``
-     - ``make synth-stage``, which keeps one Pass 1 slot, one Pass 2 lane
-       and the aGSI unit as modules (``syn/stage/hierarchy.tcl``) and maps
-       them with the ABC area script, then ``make synth-stage-hold``
+     - ``make synth-stage``, which keeps every Pass 1 slot, every Pass 2
+       lane and the aGSI unit as a module, flattens the rest and maps with
+       the ABC area script (``syn/stage/hierarchy.tcl``), then ``make
+       synth-stage-hold``
    * - glue of ``mk_top``
      - ``rtl/mk_top.f``, every unit a black box
      - ``make synth-glue``
 
-``make synth-stage`` also writes the timing of each kept module to
-``build/syn/stage_modules.txt``. The six stages differ only in the constant
-``STAGE`` that is written into the tag, so stage 1 stands for all six.
+Kept modules with the same body are merged, so the three Pass 1 slots
+(their windows start at lanes 0, 7 and 14), one Pass 2 lane and the aGSI unit
+are mapped once each. ``make synth-stage`` also writes the slow-corner timing
+of each kept module to ``build/syn/stage_modules.txt``. The six stages differ
+only in the constant ``STAGE``, which each stage compares with the iteration
+count in a block's tag to decide whether it corrects the block or passes it
+through, so stage 1 stands for all six apart from that compare.
 
 The glue is mapped from the whole file list of ``mk_top`` with every unit
 named as a black box. The slang front end then reads each unit source for
@@ -365,10 +385,13 @@ needs no unit netlist and takes seconds.
 
 The steps of ``make synth`` run side by side, at most ``SYNTH_JOBS`` (4) at a
 time, and each writes its output to ``build/syn/log/<step>.log`` with its
-wall-clock time and peak memory from ``/usr/bin/time``. The stage chain takes
-one job and the units share the other three, longest first, so the stage
-and the three largest units set the memory bound of the run. The steps and
-their sizes are listed below. The sizes are those of earlier single runs.
+wall-clock time and peak memory from ``/usr/bin/time``. The steps of the
+stage chain wait for each other, so the chain holds one job at a time, and
+the units share the other three in the order of ``TOP_UNITS`` (``mk_nlms``,
+``mk_farrow_est``, ``mk_guard``, ``mk_regs``, ``mk_bweq``, ``mk_pbank``,
+``mk_ogcorr``, ``mk_calsched``, ``mk_ingest``, ``mk_axis_out``). The job
+count is the only bound on memory. The steps and their sizes are listed
+below. The sizes are those of earlier single runs.
 
 .. list-table:: Steps of make synth
    :header-rows: 1
@@ -407,11 +430,12 @@ their sizes are listed below. The sizes are those of earlier single runs.
 A failed step leaves the others running, and the table is written in any case,
 listing what is missing. A step that runs longer than ``SYNTH_STEP_LIMIT`` (4
 hours) is stopped with every process it started, and fails. From the earlier
-figures the stage chain should take about an hour on a machine of its own, and
-the units finish within it. With four jobs the peaks add up to about 8 GB, so
-another layout or build can share a 24 GB machine. The stage timing runs are
-kept one after the other, because side by side they would double the largest
-peak. ``mk_bweq`` took 69 min and 0.9 GB in the run of section 6.5.
+figures the stage chain takes about an hour on a machine of its own.
+``mk_bweq`` took 69 min and 0.9 GB in the run of section 6.5 and is fifth in
+the order above, so it can end after the stage chain. With four jobs the
+peaks add up to about 8 GB, so another layout or build can share a 24 GB
+machine. The stage timing runs are kept one after the other, because side by
+side they would double the largest peak.
 
 A unit or stage netlist is mapped again only when the digest of its inputs
 changes. The digest covers the sources of the file list, every ``rtl/*.vh``,
@@ -445,8 +469,12 @@ the period. A unit input that leaves a register in its driving unit gets a
 maximum of 10 % instead, which is the budget for the clock-to-Q delay and the
 wire between the units. Those inputs are listed by name in the SDC, grouped
 by the unit that drives them, and each was checked against the assignment of
-its net in the driving unit's RTL. The period is set by a ``set clk_period`` line, because the flow
-takes the delay target of ABC from that line.
+its net in the driving unit's RTL. The tags to which ``mk_guard`` adds its
+flags through one OR gate also take 10 %. ``cfg_mu`` keeps 30 % in every
+unit, because ``mk_guard`` shifts it by the step backoff before
+``mk_farrow_est`` reads it. The period is set by a ``set clk_period`` line,
+because the flow takes the delay target of ABC from that line. The SDC sets
+no driving cell, input transition or load on any port.
 
 6.3 Timing
 ----------
@@ -475,6 +503,13 @@ A black box in a netlist would hide every path through it, so
 ``syn/sta.tcl`` stops when an instance has neither a library cell nor a
 module.
 
+A negative slack fails no target. ``make synth``, ``make synth-unit`` and
+``make synth-stage`` write the worst slack and the failing endpoint count of
+each check into the report and the table, and a unit meets timing only where
+the table shows no failing endpoint. The kept modules of the stage are timed
+for setup at the slow corner only, and their report
+(``build/syn/stage_modules.txt``) is not part of the table.
+
 ``make synth-table`` writes ``build/syn/synth_table.txt``, one line per unit
 with the cells, the area, both slacks and failing endpoint counts, the run
 time and peak memory of the synthesis steps (from the flow logs), the time
@@ -490,13 +525,27 @@ log or field fails the target, and the unit is listed with the reason.
 6.4 What Is Not Timed
 ---------------------
 
-A path that crosses a unit boundary is never timed as a whole. Each side is
-timed against its budget instead, a register output of the driving unit
-against 10 % of the period and any other unit output against the 30 % output
-delay. Stages 2 to 6 are not synthesized, because they differ from stage 1
-only in a constant. Clock tree, wire load and placement effects and the paths
-from ``rst_n`` are left to the layout flow, and the register-file macros are
-timed only through their Liberty views.
+The timing of ``make synth`` leaves out the following.
+
+* A path that crosses a unit boundary is never timed as a whole. Every unit
+  output is timed against the output delay of 30 % of the period, and every
+  unit input against the input delay of 30 %, or of 10 % where the driving
+  unit sends it from a register. A path that is combinational on both sides
+  of a boundary gets 70 % of the period on each side, so the two budgets do
+  not bound it. Only an input of 10 % is bounded, and only as long as the
+  clock-to-Q delay and the wire fit in that 10 %.
+* Setup is checked at the slow corner and hold at the fast corner. Setup at
+  the fast corner and hold at the slow corner are not checked.
+* Stages 2 to 6 are not synthesized, because they differ from stage 1 only
+  in a constant.
+* Clock tree, wire load and placement effects and the paths from ``rst_n``
+  are not timed. The layout runs of section 7 time them for the modules that
+  they cover, and the rest of the design has no such timing (section 7.5).
+* The ports have no driving cell or load.
+* The register-file macros are timed only through their Liberty view, which
+  is one typical view (25 C, 0.7 V) read at both corners, so the macro's own
+  delays and setup and hold figures are the same at the slow and the fast
+  corner.
 
 6.5 Results
 -----------
@@ -654,17 +703,35 @@ The notes below go with the table.
   ``nl_test_error`` to the outlier run counters of ``mk_guard_resid``.
   Synthesis took 9 min 41 s and 0.5 GB, and each corner 23 s and 21 s at
   0.4 GB, on the shared machine.
+* The ``mk_calsched``, ``mk_ingest`` and ``mk_axis_out`` rows and the glue
+  are from the RTL before the reference configuration error, and
+  ``mk_axis_out`` also before its RAM write register. ``make synth-unit
+  UNIT=mk_axis_out`` on the present RTL is given in section 7.4. No figure of
+  the present ``mk_calsched``, ``mk_ingest`` or glue is given here, and
+  ``make synth`` has not been run again since commit ``aa03c9c``. The sources
+  of ``mk_nlms``, ``mk_farrow_est``, ``mk_bweq``, ``mk_pbank``, ``mk_ogcorr``
+  and the stage have not changed since that commit, apart from a constant of
+  ``rtl/mk_defs.vh`` that only ``mk_regs`` reads.
 
 7. Layout
 =========
 
 ``make pnr`` lays out the runs of section 7.1 with the stock OpenROAD flow
-for ASAP7, from ``syn/config.mk`` and ``syn/constraint.sdc``, through
-placement, clock tree, routing, the final report and GDS. The rules are in
-``syn/pnr.mk``. The runs go one after the other to bound the memory, each in
-its own folder ``build/pnr/<run>/``, and nothing is copied from the flow into
-the repository. ``make pnr-unit RUN=<run>`` runs one of them and
-``make pnr-table`` collects the figures of all of them. ``NUM_CORES=<n>`` on
+for ASAP7, from ``syn/config.mk`` (or the run's own config in ``syn/pnr/``,
+which includes it) and ``syn/constraint.sdc``, through synthesis, floorplan,
+placement, clock tree, routing, the final report and GDS, and then runs the
+checks of section 7.3. The rules are in ``syn/pnr.mk``. The runs go one after
+the other to bound the memory, each in its own folder ``build/pnr/<run>/``,
+and nothing is copied from the flow into the repository. ``make pnr-unit
+RUN=<run>`` runs one of them and ``make pnr-table`` collects the figures of
+all of them. ``make pnr`` goes on after a run that fails, and fails at the
+end.
+
+Every run synthesizes its RTL again in its own folder, with the ABC speed
+script and without the digest of section 6.1, so the netlist that is laid out
+is not the netlist of ``make synth``. The kept modules of the stage are
+mapped there with the speed script, while ``make synth-stage`` uses the area
+script. ``NUM_CORES=<n>`` on
 the make command line sets the thread count of the flow. Detailed routing
 needs less memory with fewer threads, so a run that shares the machine
 should set it.
@@ -682,7 +749,8 @@ one SDC. The config also names the unit (``PNR_UNIT``), the cells of the whole
 unit after ``make synth`` (``PNR_UNIT_CELLS``) and the number of copies of the
 module in the unit (``PNR_COPIES``), from which the table gives the share of
 the unit that the run covers. The runs are listed below with the cell count of
-their synthesis.
+their synthesis. ``make pnr`` runs every one of them, those above 40,000
+cells included, although only the runs of section 7.4 have been made.
 
 .. list-table:: Layout runs
    :header-rows: 1
@@ -699,8 +767,8 @@ their synthesis.
      - 100 %
    * - ``mk_axis_out``
      - ``mk_axis_out``
-     - whole unit, register-file macros
-     - 2,949
+     - whole unit, register-file macros, floorplan of its own (section 7.4)
+     - 2,949, and 5,195 with the RAM write register
      - 100 %
    * - ``mk_calsched``
      - ``mk_calsched``
@@ -715,7 +783,7 @@ their synthesis.
    * - ``mk_regs``
      - ``mk_regs``
      - whole unit, floorplan of its own (section 7.2)
-     - 28,042
+     - 28,042, and 29,496 with the registered read data
      - 100 %
    * - ``mk_guard_resid``
      - ``mk_guard``
@@ -783,8 +851,11 @@ their synthesis.
      - 96,707
      - 4.9 %
 
-The whole units are counted by ``make synth-unit`` (section 6.5) and the
-modules by the synthesis step of their own run. A unit's share is taken
+The whole units are counted by ``make synth`` (section 6.5), with the
+present counts of ``mk_axis_out`` and ``mk_regs`` from ``make synth-unit``
+(sections 7.4 and 6.5), and the modules by the synthesis step of their own
+run. The counts of ``mk_ingest`` and ``mk_calsched`` are from their RTL before
+the reference configuration error. A unit's share is taken
 against its count in section 6.5 (``mk_gsi_stage`` 1,983,885,
 ``mk_nlms`` 291,874, ``mk_bweq`` 178,543, ``mk_farrow_est`` 123,955,
 ``mk_pbank`` 67,416, ``mk_guard`` 63,652). A module synthesized alone keeps
@@ -792,7 +863,8 @@ logic that the unit shares or folds into constants, so the shares of one unit
 need not add up.
 
 The config places the register-file macros (``fakeregfile_64x64``) with a
-halo of 2 um (``MACRO_PLACE_HALO``). Every pin of this macro lies on one
+halo of 2 um (``MACRO_PLACE_HALO``), and ``syn/pnr/mk_axis_out.mk`` with
+6 um at 30 % utilization. Every pin of this macro lies on one
 vertical edge, with the clock pins at one end, and the macro placer may flip
 a macro so that its clock pins sit in the halo at the die edge, far from any
 site for a clock buffer. After macro placement, ``syn/pnr/macro_orient.tcl``
@@ -861,6 +933,24 @@ the run config, and fails a run on any of the conditions below.
 * a port other than the clock without both a minimum and a maximum delay in
   the SDC that the flow wrote at the end, which shows that the flow read
   ``syn/constraint.sdc``
+
+Setup at the fast corner and hold at the slow corner are written into
+``7_corner_slack.rpt`` as well, but they fail no run and are not in the
+table.
+
+The layout checks leave out the following.
+
+* The parasitics are read from the one file that the flow extracted, for
+  both corners.
+* The register-file macros have one typical timing view at both corners, as
+  in section 6.4, and the ports have no driving cell or load.
+* A run covers one unit or one module of a unit. Paths between units, the
+  logic of a unit outside its laid-out modules, stages 2 to 6 and the glue
+  of ``mk_top`` have no layout, and neither has a run that did not complete
+  (section 7.5).
+* The netlists of ``make gate`` and ``make gate-reset`` are those of
+  ``make synth``, not the final netlists of these runs, unless
+  ``GATE_NETLISTS`` names them (section 11.1).
 
 The table goes to ``build/pnr/pnr_table.txt``, one line per run with the unit,
 what was laid out with its parameters and share of the unit, the cells after
@@ -975,7 +1065,8 @@ holds a minimum and a maximum delay on every port. The other two corner
 checks also pass, with setup slack at the fast corner and hold slack at the
 slow corner of +618.0 ps and +13.0 ps for ``mk_guard_resid``, +1045.4 ps and
 +31.9 ps for ``mk_pbank_div``, and +937.2 ps and +8.5 ps for
-``mk_gsi_agsi_slot1``. The router needed four iterations for ``mk_gsi_agsi_slot1``
+``mk_gsi_agsi_slot1``. These two checks are not given for ``mk_ingest`` and
+``mk_ogcorr``. The router needed four iterations for ``mk_gsi_agsi_slot1``
 (1,444, 86, 29 and 0 violations) and three for ``mk_pbank_div`` (962, 34
 and 0), and five for ``mk_guard_resid`` (1,228, 181, 140, 8 and 0). With
 three threads, detailed routing of about 6,000 to 12,000 cells peaked at 2.6
@@ -1116,8 +1207,7 @@ pins of the register-file macros. The table lists them.
 
 The wider halo and die did not remove the failure, so the channel width
 between macros is not its cause. Global routing used at most 19 % of any
-layer. The cause was not found in the session, and the unit has no layout
-figure.
+layer. The cause has not been found, and the unit has no layout figure.
 
 These figures come from OpenSTA in OpenROAD with placement parasitics, before
 the repair on the snapshot that the flow writes with ``CTS_SNAPSHOTS=1`` and
@@ -1133,8 +1223,8 @@ layout of the present RTL has not been run.
 7.5 Not Laid Out
 ----------------
 
-The runs below have no complete layout. A run stopped before it could finish
-in the session is not counted as an attempt.
+The runs below have no complete layout. A run that was stopped before it
+could finish is not counted as an attempt.
 
 .. list-table:: Runs without a layout figure
    :header-rows: 1
@@ -1143,9 +1233,10 @@ in the session is not counted as an attempt.
      - Cells after synthesis
      - State
    * - ``mk_regs``
-     - 28,042
-     - second attempt still running at the end of the session (the first
-       stopped in pin placement, section 7.2). Its intermediate metric
+     - 29,496 (28,042 on the earlier RTL)
+     - second attempt, on the earlier RTL, not finished when these results
+       were taken (the first stopped in pin placement, section 7.2). Its
+       intermediate metric
        reports took about 20 minutes each, so after placement it was resumed
        with ``SKIP_REPORT_METRICS=1`` up to routing, and the final report
        runs as usual. The clock tree step found all 32 failing setup
@@ -1159,8 +1250,8 @@ in the session is not counted as an attempt.
        has been run on it.
    * - ``mk_guard_wdog``
      - 13,574
-     - second attempt in detailed routing at the end of the session. The
-       first stopped in pin placement at 3,552 ports against 3,028 pin
+     - second attempt in detailed routing when these results were taken.
+       The first stopped in pin placement at 3,552 ports against 3,028 pin
        slots, and ``syn/pnr/mk_guard_wdog.mk`` now places the pins one track
        apart.
    * - ``mk_cos_lookup``
@@ -1168,7 +1259,7 @@ in the session is not counted as an attempt.
      - stopped in detailed routing, not an attempt. Iteration 0 of the router
        took 80 minutes with three threads and left more than 7,400 violations
        at 90 %, although global routing had no overflow at 39 % utilization,
-       so the run could not finish in the session. Its floorplan has since
+       so the run was stopped. Its floorplan has since
        been changed (section 7.5.1) and the run has not been made again.
    * - ``mk_nlms_loop``, ``mk_nlms_norm``, ``mk_gsi_pass1_slot2``
      - 23,008, 39,367, 39,483
@@ -1185,7 +1276,7 @@ in the session is not counted as an attempt.
        already. The stage runs under 40,000 cells are Pass 1 slot 2 and aGSI
        at one slot.
    * - ``mk_axis_out``
-     - 2,949
+     - 5,195 (2,949 on the earlier RTL)
      - both attempts on the earlier RTL stopped in the clock tree step at the
        hold of the macro write-data pins, and both attempts on the RTL with
        the write register stopped in detailed routing with no path to some
@@ -1194,9 +1285,10 @@ in the session is not counted as an attempt.
      - 0
      - instances and wires only, so there is nothing to place
 
-The modules that ``mk_pbank``, ``mk_guard``, ``mk_farrow_est``, ``mk_nlms``
-and ``mk_bweq`` contain cover only part of each unit, even where every module
-is laid out. Their registers and the logic between the modules (for example
+Of the runs that have a layout, ``mk_ingest`` and ``mk_calsched`` are of
+their RTL before the reference configuration error. The modules that
+``mk_pbank``, ``mk_guard``, ``mk_farrow_est``, ``mk_nlms`` and ``mk_bweq``
+contain cover only part of each unit, even where every module is laid out. Their registers and the logic between the modules (for example
 the bank arrays of ``mk_pbank`` and the estimator state of ``mk_nlms``) have
 no layout run.
 
@@ -1464,8 +1556,9 @@ fewer cores.
 
 The runs of the coverage build printed the same log as those of the plain
 build, line for line, apart from the command line and the simulator's own
-time and memory figures, for all 13 unit runs above. The top-level testbench was not compared in the
-two builds, because two top-level builds could not be run in the session.
+time and memory figures, for all 13 unit runs above. The top-level
+testbench was not compared in the two builds, because no second top-level
+build was made.
 
 10.3 Whole Run
 --------------
@@ -1736,7 +1829,7 @@ netlist no longer has. It adds the cell models and the netlists and builds
 with the flags of ``make test`` without coverage, plus ``--timescale
 1ns/1ps`` for the netlists, which carry no timescale, and ``-CFLAGS -O0``.
 Without C++ optimization a build of the testbench with one netlist took 9 to
-14 minutes in an earlier session, against 31 to 47 minutes at ``-Os``, and a
+14 minutes in earlier runs, against 31 to 47 minutes at ``-Os``, and a
 test runs for less than a minute. Verilator keeps the whole design in memory
 while its ``--build`` step runs the compiler, so ``gate.py`` runs Verilator
 without it and then the generated makefile (``compile.log``). The peak
@@ -1975,8 +2068,7 @@ to 50, and its 24 GB were often used up.
      - exact match, 3,110 records
    * - ``mk_farrow_est``
      - ``6c7a8acb35``
-     - stopped at the end of the session, still in Verilator after 20 min
-       at 5.1 GB
+     - stopped unfinished, still in Verilator after 20 min at 5.1 GB
      - not run
      - not run
    * - ``mk_nlms``, ``mk_bweq``
@@ -2010,6 +2102,13 @@ The notes below go with the table.
   ``mk_guard`` and ``mk_top`` RTL changes after these runs, so no gate run
   was made on those units. The digest check refuses their netlists, and the
   glue netlist, until they are mapped again.
+* Every digest covers ``rtl/mk_defs.vh``, which gained the interrupt bit of
+  the reference configuration error after the netlists of the earlier flow
+  below and of the X-start results were mapped. The digest check therefore
+  refuses all of those netlists, the ``mk_ogcorr``, ``mk_pbank``,
+  ``mk_nlms``, ``mk_bweq`` and stage netlists included, until they are
+  mapped again, although the sources of these units have not changed
+  otherwise.
 
 The table below holds the runs of an earlier flow. They were measured by
 ``make gate`` and ``make gate-reset`` on the netlists of one ``make synth``
@@ -2109,10 +2208,10 @@ The notes below go with the table.
   synth-unit`` runs again.
 
 The X-start results below were measured by ``make gate-reset`` and ``make
-gate-reset-break`` on the netlists of ``make synth-unit`` for the present
-RTL (the RTL of commit ``0d1668a``). The ``mk_regs``, ``mk_axis_out``,
-``mk_calsched``, ``mk_ingest`` and ``mk_guard`` RTL is being changed on
-other branches, so their figures hold for the present RTL only. The machine
+gate-reset-break`` on the netlists of ``make synth-unit`` for the RTL of
+commit ``0d1668a``. The ``mk_regs``, ``mk_axis_out``, ``mk_calsched``,
+``mk_ingest`` and ``mk_guard`` RTL has changed since, so their figures hold
+for the RTL of that commit only. The machine
 was shared with layout runs, synthesis and top-level builds at a load
 average of 40 to 57, so the times are upper bounds. The ``mk_regs``,
 ``mk_calsched`` and ``mk_pbank`` checks ran before the last two changes of
@@ -2244,5 +2343,4 @@ found two with 128 idle cycles.
 Of the eight earlier removals five were found and three were missed, and
 of the ten removals run seven were found. Each missed bit is overwritten
 before it is first read, so it cannot reach a port. The ``mk_guard`` runs
-used only the reset of one edge (``GATE_RESET_CYCLES=1``) to finish in the
-session.
+used only the reset of one edge (``GATE_RESET_CYCLES=1``) to save time.

@@ -151,7 +151,7 @@ coverage folders under ``build/``.
        proof of a row that holds one
      - yes
    * - ``formal``
-     - SymbiYosys proofs of ``dv/formal`` (Merak-TIADC Formal Verification)
+     - SymbiYosys proofs of ``dv/formal`` (Merak-TIADC Formal Proofs)
      - yes
    * - ``coverage``
      - line and branch coverage of ``rtl/`` over every unit and top-level

@@ -16,46 +16,28 @@ are reported without failing it. The open items are listed in the table.
 
    * - Item
      - Reason
-   * - Full-size ``mk_gsi_stage`` is far above the planned cell count
-     - ``make synth`` gives 1,983,885 cells for the stage and meets 1875 ps
-       (+59.4 ps of setup at the slow corner, +36.7 ps of hold at the fast
-       corner, Merak-TIADC Build and Check Flow, section 6.5). The sixteen
-       Pass 2 lanes
-       take 1.51 million cells, and the ABC area script builds the adder
-       trees from simple cells without the library's full-adder cell.
-   * - Paths across unit boundaries are timed by budget only
-     - ``make synth`` times every unit against the port delays of
-       ``syn/constraint.sdc`` and the glue of ``mk_top`` register to
-       register. No path is timed through two units at once, stages 2 to 6
-       are not synthesized apart from stage 1 (they differ only in the
-       ``STAGE`` constant), and the clock tree, placement and paths from
-       ``rst_n`` are left to layout.
-   * - Register-file write mask polarity is assumed
-     - ``wmask_in`` of ``fakeregfile_64x64`` is tied high and taken as
-       active high, because neither the Liberty nor the LEF view of the
-       platform states its polarity.
    * - Estimator convergence at Msigma 63 and in the bandwidth model
      - Twelve ``top.est_*`` runs (the six ``est_m63_*`` runs and the six
        ``est_m9_band*`` and ``est_m11_band*`` runs) miss the target 2 figure
-       (mean-square
-       parameter error below 1e-6 within 20,000 sample periods), although
-       the RTL equals the bit-accurate model in every run. Target 2 is
-       defined at Msigma 7. At Msigma 63 a sub-ADC gets about 20 updates in
-       20,000 samples, and the bandwidth model converges more slowly, with
-       the double-precision model missing by the same order. The figures are
-       in the Merak-TIADC Verification Plan, section 5.
+       (mean-square parameter error below 1e-6 within 20,000 sample
+       periods), although the RTL equals the bit-accurate model in every
+       run. Target 2 is defined at Msigma 7. At Msigma 63 a sub-ADC gets
+       about 20 updates in 20,000 samples, and the bandwidth model converges
+       more slowly, with the double-precision model missing by the same
+       order. The figures are in the Merak-TIADC Verification Plan,
+       section 5.
    * - LMS at the step size of the method paper misses the target 2 figure
      - ``top.est_lms`` (``MU`` 0.2) leaves a beta error of 1.4e-6 after
        20,000 samples. The specification recommends ``MU`` 0.5 for LMS,
        which ``top.est_lms_mu05`` runs.
-   * - Slot phase is rounded to 1/4096 turn
-     - Off the 2^20 grid of ``REF_FREQ`` or ``TRIM_PHASE`` the reference
-       terms ``u_l`` carry a phase error of up to pi/4096 rad. A trim
-       residual is common to every slot and may bias phi.
-   * - A step size above 2 during acquisition is not caught
-     - In acquisition the watchdog is disarmed and only ``OUTLIER_CEIL``
-       applies, so a divergence that starts there is caught by neither rule
-       (Merak-TIADC Estimator, section 7.10).
+   * - The target figures predate the last RTL changes
+     - The figures of the Merak-TIADC Verification Plan, section 5, come from
+       a ``make test`` run before the read data of the APB setup phase, the
+       comparison of ``irq`` in every cycle and the reference configuration
+       error. On the RTL of commit ``de623b8``, which has not changed since,
+       ``make test`` passed in the CI run of the Merak-TIADC Build and Check
+       Flow, section 10.3 (81 runs, 13 known failures), so every target test
+       met its limits there, but the figures of that run are not recorded.
    * - Target 3 parameter moves at ``MU`` 1.0 with thermal noise leave
        about 30% margin
      - With 0.14 LSB rms of noise the estimator's own jitter takes a
@@ -69,53 +51,154 @@ are reported without failing it. The open items are listed in the table.
        misses it by 1.15 dB. ``check.py`` compares with the model's estimate
        taken every ``COMMIT_INTERVAL`` cycles (worst gap 0.37 dB) and prints
        both.
-   * - Uncorrected offsets alone barely register at the out-of-band monitor
-     - An offset pattern alternating at pi reads about 100 on ``OOB_POWER``
-       against a threshold of 20,000, so the start-up reading of design
-       review finding R10 does not hold at this monitor.
-       ``top.guard_oob_startup`` uses an offset pattern at 0.875 pi.
-   * - ``make test`` runs the coverage-instrumented build
-     - Test and coverage share one build. The unit run logs of the plain and
-       the instrumented builds were compared and are the same, but no
-       top-level run was compared between them.
-   * - Verilator places no coverage point on a continuous assignment
-     - Coverage of the datapath is judged by the exact model comparison.
-   * - Formal proofs leave the arithmetic out
-     - The slot-phase arithmetic of ``mk_calsched``, the update arithmetic of
-       ``mk_nlms`` and the guard's running levels are not proved, and the
-       bank hold-off is proved on the bank write enables rather than on the
-       bank values.
    * - The spur figure printed for ``target3_robustness`` is not meaningful
      - ``check.py`` measures the interleave spurs of target 3 over the
        segments left after the events are cut out, where the joins read
        about -40 dBFS in the RTL and the model alike. Only target 1 checks
        the spur limit, and target 3 checks SNDR only, as the requirements
        state.
-   * - ``mk_axis_out`` does not route after its RAM write change
-     - Two layout attempts missed hold at the macro write-data pins, because
-       the FIFO RAM took its write data straight from ``s_out_data`` and
-       ``s_out_tag``. The second stopped at the buffer limit at -20.9 ps
-       (``make pnr-unit RUN=mk_axis_out``, Merak-TIADC Build and Check Flow,
-       section 7.4). Every write pin of the RAM is now driven by a write
-       register of the unit, with forwarding for a beat read in the clock
-       after it was written (Merak-TIADC Datapath and Unit Contract, section
-       4.6). A flow run up to the clock tree step meets hold at the fast
-       corner after repair (+0.1 ps at the macro write-data pins), but leaves
-       27 register inputs fed from the ports at down to -6.1 ps at the slow
-       corner and uses 1,074 of about 1,270 allowed hold buffers. These
-       inputs, like those of every unit, have a minimum input delay of
-       93.75 ps from the ideal clock edge against a clock that arrives
-       120 ps or more later. Two layout attempts on this RTL (``make pnr-unit
-       RUN=mk_axis_out``) completed the clock tree step with 1,074 and 1,197
-       hold buffers and no overflow in global routing, and both stopped in
-       detailed routing because no path was found to some macro pins
-       (``DRT-0255`` on 9 and 5 nets, write data, read data and clock), first
-       at 40 % utilization with a 2 um macro halo and then at 30 % with a
-       6 um halo (``syn/pnr/mk_axis_out.mk``). The cause is not found, and
-       the unit has no layout figure. ``make synth-unit`` gives -1.4 ps of hold at the macro write pins with
-       ideal clocks, and the synthesis table and the gate-level results of
-       the Build and Check Flow (sections 6.5 and 11.4) are of the earlier
-       RTL.
+   * - In the bandwidth model the estimated parameters cost 1.6 dB of SNDR
+     - At ``MU`` 1 every update fits the latest 12-bit reserved sample, so the
+       parameter error settles at a floor (phi 6.3e-7, beta 2.0e-7 mean-square
+       after 48,000 and 200,000 samples, Merak-TIADC Convergence Study,
+       section 11). ``top.bandwidth`` reads 58.29 dB in auto mode and 59.85 dB
+       with the plant's parameters (``make test T=top.bandwidth``). A smaller
+       ``MU`` after acquisition was not tried.
+   * - Slot phase is rounded to 1/4096 turn
+     - Off the 2^20 grid of ``REF_FREQ`` or ``TRIM_PHASE`` the reference
+       terms ``u_l`` carry a phase error of up to pi/4096 rad. A trim
+       residual is common to every slot and may bias phi.
+   * - The phase step rule of the reference is not checked
+     - Merak-TIADC Estimator, section 10.1, requires the step ``16*Msigma*F``
+       of one sub-ADC to stay away from 0 and half a turn. Only the band rule
+       of section 10.2 is checked, so a ``REF_FREQ`` in the band with such a
+       step (0, for example) updates with a regressor that has lost rank and
+       raises no error.
+   * - A step size above 2 during acquisition is not caught
+     - In acquisition the watchdog is disarmed and only ``OUTLIER_CEIL``
+       applies, so a divergence that starts there is caught by neither rule
+       (Merak-TIADC Estimator, section 7.10).
+   * - Uncorrected offsets alone barely register at the out-of-band monitor
+     - An offset pattern alternating at pi reads about 100 on ``OOB_POWER``
+       against a threshold of 20,000, so the start-up reading of design
+       review finding R10 does not hold at this monitor.
+       ``top.guard_oob_startup`` uses an offset pattern at 0.875 pi.
+   * - No top-level test drives a reference term to its saturation limit
+     - ``top.branch_ref_sat`` drove ``u_2`` to its 23-bit limit with
+       ``REF_FREQ`` 0x7D00_0000. That value is now a reference configuration
+       error, so its slots are dropped before ``mk_farrow_est`` uses them and
+       the test checks that nothing updates. A legal reference that
+       saturates ``u_l`` has not been searched for.
+   * - The top-level Msigma sweep covers two of its four change pairs at
+       every residue
+     - ``top.msigma_sweep`` runs 9 to 7 and 63 to 7 at every residue, and 7
+       to 9 and 7 to 7 at a few. All four pairs at every residue are run
+       only by the ``mk_calsched`` unit test and the model test.
+   * - ``make test`` runs the coverage-instrumented build
+     - Test and coverage share one build. The unit run logs of the plain and
+       the instrumented builds were compared and are the same, but no
+       top-level run was compared between them.
+   * - Verilator places no coverage point on a continuous assignment
+     - Coverage of the datapath is judged by the exact model comparison.
+   * - Formal proofs leave the arithmetic and ``mk_guard`` out
+     - The slot-phase arithmetic of ``mk_calsched``, the update arithmetic of
+       ``mk_nlms`` and the guard's running levels are not proved, and the
+       bank hold-off is proved on the bank write enables rather than on the
+       bank values. No formal check covers ``mk_guard``.
+   * - ``cal_inject``, ``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are
+       gated by ``rst_n``
+     - ``cal_inject``, ``m_axis_tvalid`` and ``irq`` leave their registers
+       through an AND with ``rst_n``, and ``s_apb_pready`` is ``rst_n``
+       itself, because the Interface Specification, section 7, requires the
+       port low in the first cycle of reset, before any register has seen
+       it, and the cycle-0 strobes of ``cal_inject`` must stand in their
+       register when reset ends. Resetting the strobe register to zero
+       breaks the second rule (the ``mk_calsched`` unit test fails). The
+       gate is a combinational path from the ``rst_n`` port, which the
+       synthesis timing leaves out with every other reset path.
+   * - Full-size ``mk_gsi_stage`` is far above the planned cell count
+     - ``make synth`` gives 1,983,885 cells for the stage against the planned
+       130,000 (Merak-TIADC Iteration Stage Microarchitecture, section 8.2)
+       and meets 1875 ps (+59.4 ps of setup at the slow corner, +36.7 ps of
+       hold at the fast corner, Merak-TIADC Build and Check Flow,
+       section 6.5). The sixteen Pass 2 lanes take 1.51 million cells.
+       ``syn/config.mk`` clears the flow's adder map, so no run maps the
+       library's full-adder cell, and the ABC area script builds the adder
+       trees from simple cells.
+   * - ``make synth`` has not run on the present RTL
+     - The synthesis table of the Merak-TIADC Build and Check Flow, section
+       6.5, comes from one ``make synth`` at commit ``aa03c9c``. Of the units
+       changed since, ``make synth-unit`` gives 29,496 cells, +716.5 ps of
+       setup and +52.0 ps of hold for ``mk_regs``, 65,271 cells, +92.2 ps
+       and +36.7 ps for ``mk_guard`` (section 6.5) and 5,195 cells, +399.4 ps
+       and -1.4 ps for ``mk_axis_out`` (section 7.4, hold at the macro write
+       pins with ideal clocks). No figure of the present ``mk_calsched``,
+       ``mk_ingest`` or glue is recorded, and ``make synth-glue-sta`` has not
+       run on the present netlists. Before the watchdog decision was taken
+       from one sum, ``mk_guard`` gave -46.4 ps of setup at the slow corner
+       on paths from ``cfg_wdog_mult``. The old and new ``mk_guard_wdog``
+       were proved equivalent with eqy at induction depth 5, by a check that
+       is not kept in the repository.
+   * - Paths across unit boundaries are timed by budget only
+     - ``make synth`` times every unit against the port delays of
+       ``syn/constraint.sdc`` and the glue of ``mk_top`` register to
+       register. No path is timed through two units at once. A path that is
+       combinational on both sides of a boundary gets 70 % of the period on
+       each side, so the budgets do not bound it (Merak-TIADC Build and Check
+       Flow, section 6.4). Stages 2 to 6 are not synthesized apart from
+       stage 1 (they differ only in the ``STAGE`` constant), and the clock
+       tree, placement and paths from ``rst_n`` are left to layout.
+   * - Some timing checks report without failing
+     - Synthesis timing checks setup at the slow corner and hold at the fast
+       corner only. The layout check fails a run on those two only, and
+       reports setup at the fast corner and hold at the slow corner without
+       failing it (Merak-TIADC Build and Check Flow, sections 6.4 and 7.3).
+       These two figures are given for five of the seven completed layouts,
+       and not for ``mk_ingest`` and ``mk_ogcorr``. No synthesis target fails
+       on a negative slack, so its table must be read.
+   * - The register-file macro views are incomplete
+     - ``fakeregfile_64x64`` has one typical Liberty view (25 C, 0.7 V),
+       which both corners read, so its own delays and setup and hold figures
+       are not those of the slow or fast corner. ``wmask_in`` is tied high
+       and taken as active high, because neither the Liberty nor the LEF
+       view of the platform states its polarity.
+   * - ``mk_axis_out`` has no layout
+     - Two layout attempts on the earlier RTL missed hold at the macro
+       write-data pins, because the FIFO RAM took its write data straight
+       from ``s_out_data`` and ``s_out_tag`` (buffer limit at -20.9 ps in the
+       second, ``make pnr-unit RUN=mk_axis_out``). Every write pin of the RAM
+       is now driven by a write register of the unit, loaded only for a RAM
+       write, with forwarding for a beat read in the clock after it was
+       written (Merak-TIADC Datapath and Unit Contract, section 4.6). Both
+       layout attempts on this RTL completed the clock tree step with 1,074
+       and 1,197 hold buffers and global routing without overflow, and both
+       stopped in detailed routing because no path was found to some macro
+       pins (``DRT-0255`` on 9 and 5 nets), first at 40 % utilization with a
+       2 um macro halo and then at 30 % with a 6 um halo
+       (``syn/pnr/mk_axis_out.mk``). The cause has not been found
+       (Merak-TIADC Build and Check Flow, section 7.4).
+   * - ``mk_regs`` has no layout on its registered read path
+     - The read data is now selected in the APB setup phase into a register
+       that drives ``s_apb_prdata`` (Merak-TIADC Interface Specification,
+       section 6.1), so the path from ``s_apb_paddr`` ends at that register
+       with +725.3 ps of setup slack after synthesis (Merak-TIADC Build and
+       Check Flow, section 6.5). The two layout attempts were made on the
+       earlier RTL, in which the path reached ``s_apb_prdata`` with no
+       register. The first stopped in pin placement, and after the clock
+       tree step of the second all 32 bits failed at -351.4 ps within the
+       750 ps that the port delays left, and the repair had reached
+       -160.3 ps after 800 iterations when it was last reported. The register leaves the path 1,312.5 ps after
+       the input delay, but ``make pnr-unit RUN=mk_regs`` has not completed
+       on the present RTL.
+   * - ``mk_cos_lookup`` has no layout
+     - Its first detailed routing iteration took 80 minutes with three
+       threads at 39 % utilization and left more than 7,400 violations, with
+       no overflow in global routing, so the run was stopped. The cause is
+       pin access on M2 between densely packed table gates, and the run
+       config now sets 25 % utilization, a placement density of 0.45 and
+       cell padding (Merak-TIADC Build and Check Flow, section 7.5.1). A
+       reduced copy of the table routes with fewer violations at the new
+       floorplan, but the full run has not been made again.
    * - Layout covers part of the design
      - Seven runs meet every layout check (Merak-TIADC Build and Check Flow,
        section 7.4): ``mk_ingest``, ``mk_ogcorr`` and ``mk_calsched`` whole,
@@ -123,37 +206,16 @@ are reported without failing it. The open items are listed in the table.
        ``mk_gsi_agsi`` at one slot (8.9 % of ``mk_guard``, 9.0 % of
        ``mk_pbank``, 6.9 % of ``mk_bweq``, 0.6 % of the stage). The
        ``mk_calsched`` and ``mk_ingest`` runs are of their RTL before the
-       reference configuration error was added. ``mk_axis_out`` missed hold in two attempts on its earlier
-       RTL and is to be laid out again (item above).
-       ``mk_regs`` and ``mk_guard_wdog`` (second attempts) did not finish in
-       the session, and ``mk_cos_lookup`` did not route in time.
-       ``mk_nlms_loop``, ``mk_nlms_norm`` and ``mk_gsi_pass1_slot2`` were
-       not run, and ``mk_guard`` and ``mk_pbank`` have no run as whole units. ``mk_guard_oob`` (45,109 cells),
-       Pass 1 slot 0, one Pass 2 lane and aGSI at three slots are above
-       40,000 cells and were not run. The logic of the larger units outside
-       their sub-modules has no layout run (section 7.5).
-   * - ``mk_regs`` has no layout on its registered read path
-     - The read data is now selected in the APB setup phase into a register
-       that drives ``s_apb_prdata`` (Merak-TIADC Interface Specification,
-       section 6.1), so the path from ``s_apb_paddr`` ends at that register
-       with +725.3 ps of setup slack after synthesis (``make synth-unit
-       UNIT=mk_regs``, Merak-TIADC Build and Check Flow, section 6.5). The
-       layout runs so far were made on the earlier RTL, in which the path
-       reached ``s_apb_prdata`` with no register. There, after the clock
-       tree step of the second attempt, all 32 bits failed at -351.4 ps
-       within the 750 ps that the port delays left, and repair had reached
-       -160.3 ps when the session ended. The register leaves the path
-       1,312.5 ps after the input delay, against 750 ps before, but ``make
-       pnr-unit RUN=mk_regs`` has not been run on the present RTL.
-   * - ``mk_cos_lookup`` has no layout
-     - Its first detailed routing iteration took 80 minutes with three
-       threads at 39 % utilization and left more than 7,400 violations, with
-       no overflow in global routing. The cause is pin access on M2 between
-       densely packed table gates, and the run config now sets 25 %
-       utilization, a placement density of 0.45 and cell padding (Merak-TIADC
-       Build and Check Flow, section 7.5.1). A reduced copy of the table
-       routes with fewer violations at the new floorplan, but the full run
-       has not been made again.
+       reference configuration error. ``mk_axis_out``, ``mk_regs`` and
+       ``mk_cos_lookup`` have no layout (items above). The second attempt of
+       ``mk_guard_wdog`` was in detailed routing when these results were
+       taken. ``mk_nlms_loop``, ``mk_nlms_norm`` and ``mk_gsi_pass1_slot2``
+       were not started. ``mk_guard_oob`` (45,109 cells), Pass 1 slot 0, one
+       Pass 2 lane and aGSI at three slots are above 40,000 cells and were
+       not run, although ``make pnr`` holds them. ``mk_pbank``, ``mk_guard``,
+       ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no run
+       as whole units, and their logic outside the laid-out modules has no
+       layout (section 7.5).
    * - Gate-level simulation covers part of the design
      - ``make gate`` matched the model exactly in ``top.smoke`` and
        ``top.mode_change`` with the ``mk_ingest``, ``mk_calsched``,
@@ -161,16 +223,24 @@ are reported without failing it. The open items are listed in the table.
        the stage's own module and its Pass 1 slot 2 and Pass 2 lane modules,
        and in ``top.smoke`` with the ``mk_axis_out`` netlist, all from the
        RTL of an earlier flow. Of the present flow only the glue netlist was
-       simulated (Merak-TIADC Build and Check Flow, section 11.4). The
-       ``mk_farrow_est`` netlist was mapped again, and its build was stopped
-       unfinished at the end of the session. The
-       ``mk_nlms`` and ``mk_bweq`` netlists, the aGSI module and Pass 1
-       slots 0 and 1 were not mapped, because the shared machine ran out of
-       memory and time. ``make gate-reset`` passed every netlist of the
-       earlier flow. The ``mk_regs``, ``mk_axis_out``, ``mk_calsched``,
-       ``mk_ingest``, ``mk_guard`` and ``mk_top`` RTL changes after these
-       runs, so their netlists and the glue must be mapped and simulated
-       again.
+       simulated, and it matched in both tests (Merak-TIADC Build and Check
+       Flow, section 11.4). The ``mk_farrow_est`` build was stopped
+       unfinished, and the ``mk_nlms`` and ``mk_bweq`` netlists, the aGSI
+       module and Pass 1 slots 0 and 1 were not mapped. The ``mk_regs``,
+       ``mk_axis_out``, ``mk_calsched``, ``mk_ingest``, ``mk_guard`` and
+       ``mk_top`` RTL has changed since these runs, and so has
+       ``rtl/mk_defs.vh``, which every netlist digest covers, so every
+       netlist of these runs must be mapped and simulated again.
+   * - The X-start check was not run on three netlists
+     - ``make gate-reset`` passed the ``mk_ingest``, ``mk_calsched``,
+       ``mk_axis_out``, ``mk_ogcorr``, ``mk_regs``, ``mk_pbank`` and
+       ``mk_farrow_est`` netlists of commit ``0d1668a`` with resets of one
+       and four edges, and ``mk_guard`` with a reset of one edge only. The
+       ``mk_nlms`` and ``mk_bweq`` netlists were not ready and the stage
+       netlist was not synthesized, so these units, the glue wiring check and
+       the removals ``nlms_busy``, ``bweq_window_valid`` and
+       ``stage_tag_valid`` were not run (Merak-TIADC Build and Check Flow,
+       section 11.4).
    * - Stages 2 to 6 run in RTL in every gate-level run
      - ``make synth`` maps the stage for ``STAGE`` 1 only, so ``make gate``
        places stage netlist parts in stage 1 and keeps the other five stages
@@ -194,9 +264,8 @@ are reported without failing it. The open items are listed in the table.
        takes the slot lanes and phases in every cycle, because it sees them
        qualified only one cycle later through ``gd_slot_accept``, and
        ``mk_nlms`` takes ``fe_read_lane``, a lane pipeline without reset, in
-       every cycle. The kept
-       modules of the stage hold no reset and only datapath, and are not
-       run from X on their own.
+       every cycle. The kept modules of the stage hold no reset and only
+       datapath, and are not run from X on their own.
    * - Three single-reset removals cannot be seen at any port
      - ``make gate-reset-break`` passes with the reset of ``fill_reg[5]`` of
        ``mk_calsched``, ``issue_item_reg[0]`` of ``mk_pbank`` or
@@ -209,64 +278,6 @@ are reported without failing it. The open items are listed in the table.
        first cycle after reset and loads ``pass_age_reg`` before its value
        is read. In each case the unknown value never reaches a port, so no
        check at the ports can find it.
-   * - The X-start check was not run on three netlists
-     - The ``mk_nlms`` and ``mk_bweq`` netlists of the present RTL were not
-       ready during the session, and the stage netlist was not synthesized,
-       so these units, the glue wiring check and the removals
-       ``nlms_busy``, ``bweq_window_valid`` and ``stage_tag_valid`` were
-       not run (Merak-TIADC Build and Check Flow, section 11.4).
-   * - ``cal_inject``, ``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are
-       gated by ``rst_n``
-     - Each leaves its register through an AND with ``rst_n``, because the
-       Interface Specification, section 7, requires the port low in the first
-       cycle of reset, before any register has seen it, and the cycle-0
-       strobes of ``cal_inject`` must stand in their register when reset
-       ends. Resetting the strobe register to zero breaks the second rule
-       (the ``mk_calsched`` unit test fails). The gate is a combinational
-       path from the ``rst_n`` port, which the unit timing leaves out with
-       every other reset path.
-   * - In the bandwidth model the estimated parameters cost 1.6 dB of SNDR
-     - At ``MU`` 1 every update fits the latest 12-bit reserved sample, so the
-       parameter error settles at a floor (phi 6.3e-7, beta 2.0e-7 mean-square
-       after 48,000 and 200,000 samples, Merak-TIADC Convergence Study,
-       section 11). ``top.bandwidth`` reads 58.29 dB in auto mode and 59.85 dB
-       with the plant's parameters (``make test T=top.bandwidth``). A smaller
-       ``MU`` after acquisition was not tried.
-   * - ``mk_guard`` is timed after the watchdog change by its unit run only
-     - The divergence decision of the watchdog is taken from the borrow of
-       one sum, ``WMULT*F - 16*R``, so the product and the compare map to
-       one adder tree. Before this change ``make synth-unit UNIT=mk_guard``
-       gave -46.4 ps of setup slack at the slow corner (2,337 failing
-       endpoints) on paths from ``cfg_wdog_mult``. It now gives 65,271 cells
-       and +92.2 ps of setup slack at the slow corner with no failing
-       endpoint, and +36.7 ps of hold at the fast corner. The worst
-       watchdog endpoints (the floor) have +120.0 ps. The old and new
-       ``mk_guard_wdog`` were proved equivalent with eqy, with all 26
-       partitions proved by its SAT strategy at induction depth 5, which is
-       an unbounded result. A copy with the residual term off by one fails
-       the same check. The check was run by hand and is not kept in the
-       repository. The nine ``mk_nlms`` unit tests, which contain
-       ``mk_guard``, pass (``make test T='mk_nlms.*'``). No formal check
-       covers ``mk_guard``. The full ``make synth`` of Merak-TIADC Build and
-       Check Flow, section 6.5, the top-level tests and layout were not run
-       on this RTL.
-   * - The phase step rule of the reference is not checked
-     - Merak-TIADC Estimator, section 10.1, requires the step ``16*Msigma*F``
-       of one sub-ADC to stay away from 0 and half a turn. Only the band rule
-       of section 10.2 is checked, so a ``REF_FREQ`` in the band with such a
-       step (0, for example) updates with a regressor that has lost rank and
-       raises no error.
-   * - No top-level test drives a reference term to its saturation limit
-     - ``top.branch_ref_sat`` drove ``u_2`` to its 23-bit limit with
-       ``REF_FREQ`` 0x7D00_0000. That value is now a reference configuration
-       error, so its slots are dropped before ``mk_farrow_est`` uses them and
-       the test checks that nothing updates. A legal reference that
-       saturates ``u_l`` has not been searched for.
-   * - The top-level Msigma sweep covers two of its four change pairs at
-       every residue
-     - ``top.msigma_sweep`` runs 9 to 7 and 63 to 7 at every residue, and 7
-       to 9 and 7 to 7 at a few. All four pairs at every residue are run
-       only by the ``mk_calsched`` unit test and the model test.
    * - CI on two cores is measured at the limit and the cuts are not
        measured
      - ``.ci/run`` at commit ``0d1668a`` passed on two cores in 7,203 s, 3 s
@@ -278,4 +289,6 @@ are reported without failing it. The open items are listed in the table.
        checks side by side), with each cut measured on its own piece, and the
        whole run on two cores is estimated at about 77 minutes from processor
        times (section 10.5). That estimate has not been measured by a
-       two-core run.
+       two-core run. On eight cores the whole run took 24 minutes at commit
+       ``01dad1b`` and 37 minutes at commit ``de623b8``, each beside other
+       builds.

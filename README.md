@@ -13,29 +13,31 @@ and the flow targets ASAP7 with the OpenROAD flow scripts.
 
 ```
  s_adc_* ──► mk_ingest ──► mk_ogcorr ──► mk_gsi_stage x6 ──► mk_bweq ──► mk_axis_out ──► m_axis_*
-   16x12b       │  ▲           ▲               ▲                              (64-beat FIFO)
-                │  │ mask,     │ g, o          │ hinv, hinv*phi^l
-   reserved     │  │ phases    │               │
-   samples      ▼  │           └─── mk_pbank ──┘ (banks A/B, commits, mean removal)
-  mk_guard ◄─ mk_calsched ──► cal_inject, cal_dac_word (LEAD clocks ahead)
-      │                             ▲
-      ▼                             │ live state, manual load
-  mk_farrow_est ──► mk_nlms ────────┘
- s_apb_* ──► mk_regs (configuration, counters, readback, irq)
+ 16 x 12 b    ▲    │           ▲                ▲                        64-beat FIFO
+              │    │           │ g, o           │ hinv, hinv*phi^l
+              │    │           └─── mk_pbank ───┘ banks A/B, commit, mean removal
+              │    │                   ▲ live state, rollback
+              │    │ reserved samples  └───────────┐
+              │    ▼                               │
+              │  mk_guard ──► mk_farrow_est ──► mk_nlms
+              │ mask, phases
+ mk_calsched ─┴──► cal_inject, cal_dac_word (LEAD clocks ahead)
+
+ s_apb_* ──► mk_regs (configuration, counters, readback, irq) ──► every unit
 ```
 
 ## Features
 
-- Sixteen 12-bit lanes with over-range bits and block valid, per-lane
+- Sixteen 12-bit lanes with over-range bits and block valid, and per-lane
   alignment delays of 0 to 3 clocks.
 - Reserved-instant sequencer for any odd Msigma from 7 to 63, inject strobes
-  and calibration-DAC word with a programmable lead of 0 to 63 clocks, NCO
-  reference with phase and amplitude trims.
-- NLMS or LMS estimation of offset, gain and phi for every sub-ADC, closing
-  its update loop in seven clocks, with parameter clamping. A reference
-  frequency outside the design band of the subfilters is a configuration
-  error that stops updates and raises a status bit and an interrupt.
-- Guard: over-range and invalid-block rejection, a residual outlier test
+  and calibration-DAC word with a programmable lead of 0 to 63 clocks, and an
+  NCO reference with phase and amplitude trims. A reference frequency outside
+  the design band of the subfilters is a configuration error that stops
+  updates and raises a status bit and an interrupt.
+- NLMS or LMS estimation of offset, gain and phi for every sub-ADC, with an
+  update loop of seven clocks and parameter clamping.
+- Guard with over-range and invalid-block rejection, a residual outlier test
   against the running mean, an acquisition state after reset and mode
   changes, an out-of-band power monitor that flags without gating, and a
   divergence watchdog that rolls the estimator back to the last good bank
@@ -43,94 +45,120 @@ and the flow targets ASAP7 with the OpenROAD flow scripts.
 - Double-buffered parameter banks with auto, freeze, manual and off control,
   mean gain and timing removal at commit, and readback of both banks and the
   live state.
-- Timing-skew and bandwidth mismatch models, the latter with its fixed
-  33-tap equalizer on constant digit trees over `d = -8 .. 24`. Zero to six iterations in GSI or aGSI form, with a fixed latency
-  of 107 clocks in every mode.
+- Timing-skew and bandwidth mismatch models, the latter with its fixed 33-tap
+  equalizer over `d = -8 .. 24`, and zero to six iterations in GSI or aGSI
+  form with a fixed latency of 107 clocks in every mode.
 - AXI4-Stream output of sixteen 16-bit samples a beat with reconstructed,
-  clipped, overflow, window-invalid and guard event flags, and a 64-beat
-  FIFO on register-file macros whose overflow discards the backlog, is
-  counted and is flagged at resumption.
-- APB4 register file with counters and a level interrupt, read data taken
-  from a register loaded in the setup phase, and a C register header in `include/mk_tiadc_regs.h`, checked against the register map of
-  the model by `dv/model/tests/test_regs_header.py`.
-
-Every open item is listed in `doc/known_issues.rst`.
+  clipped, overflow, window-invalid and guard event flags, and a 64-beat FIFO
+  on register-file macros whose overflow discards the backlog, is counted and
+  is flagged at resumption.
+- APB4 register file with counters and a level interrupt, read data selected
+  in the setup phase into a register, and a C register header
+  (`include/mk_tiadc_regs.h`) that a model test checks against the register
+  map of the model.
 
 ## Measured results
 
-The figures below were measured on the committed design, each by the make
-target named beside it. Targets are the customer's requirements.
+Each figure below was measured by the make target in its row, on the commit
+or run given beside it. The requirement column holds the customer's figure.
+The target figures come from a `make test` run at seed 1 before the last RTL
+changes. On the present RTL, which has not changed since commit `de623b8`,
+the CI run at that commit passed lint, test (81 runs, 13 known failures),
+elab, formal, mutants and coverage, so every target test met its limits
+again, but that run's figures are not recorded (Merak-TIADC Build and
+Check Flow, section 10.3). Layout is at 1875 ps, with setup at the slow corner and hold at the
+fast corner after routing. Layout and gate-level results take one row for
+each run, or for each group of runs in the same state, and a run that has not
+been made says so.
 
-| Item | Requirement | Measured | Make target |
-|---|---|---|---|
-| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | with 0.14 LSB rms thermal noise, SNDR 57.83 dB against 58.04 dB, worst spur -86.5 dBFS | `make test T=top.target1_accuracy` |
-| Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` |
-| Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB of target 1 | with 0.14 LSB rms thermal noise at four seeds, worst seed 4 for parameters (largest move 6.91e-4 from the converged mean), worst seed 3 for SNDR (57.42 dB against 57.79 dB), every replaced sample rejected, both clipping bursts and every tone beat flagged | `make test T='top.target3_robustness*'` |
-| Target 4, latency | fixed, at most 120 cycles with six iterations | 107 cycles in all 112 mode settings tried | `make test T=top.target4_latency` |
-| Exact match | RTL output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, of every top-level test | `make test` |
-| Block-parallel form | within 1 dB of the sequential aGSI | 60.9 dB against 61.1 dB in the target 1 case, worst shortfall 0.4 dB over Msigma 7, 9, 11, 63 | `make study` |
-| Code coverage | 90% of RTL lines and branches | 100.0% of line points (378), 100.0% of branch points (437), all 30 test plan cover points hit, in the CI run at commit `de623b8` | `make coverage` |
-| Formal | ordering, ownership, nothing lost, progress | 4 unbounded proofs with their cover runs (FIFO order and stability, reserved spacing, one update in flight with no stale write-back, bank hold-off, commit progress and rollback order) | `make formal` |
-| Mutants | 30 one-line faults and each unit's share, survivors killed, proved equivalent or waived (at most 2) | 33 rows, all 33 killed, none proved equivalent or waived, in the CI run at commit `de623b8` | `make mutants` |
-| Subfilter responses | bound of the Estimator specification, section 3.3 | largest error 2.7e-5 at any reference frequency | `make coeffs-check` |
-| Synthesis at 1875 ps, slow corner setup and fast corner hold | no negative slack | one `make synth` run before the fixes of this release met in every unit (least setup slack `mk_farrow_est` +2.5 ps, least hold slack `mk_calsched` +1.4 ps; `mk_nlms` +155.0 / +36.7 ps at 291,874 cells, full stage +59.4 / +36.7 ps at 1,983,885 cells, `mk_bweq` +574.9 / +36.7 ps at 178,543 cells; 1 h 2 min, 6.2 GB peak, `doc/flow.rst`, section 6.5); the units changed since, each by `make synth-unit`: `mk_regs` +716.5 / +52.0 ps at 29,496 cells, `mk_guard` +92.2 / +36.7 ps at 65,271, `mk_calsched` +91.3 / +1.4 ps at 10,000, `mk_ingest` +1161.3 / +36.7 ps at 4,678, `mk_axis_out` +399.4 / -1.4 ps at 5,195 (hold at its macro write pins with ideal clocks, met at the fast corner after the clock tree step of a check run); `make synth` not run again on the present RTL | `make synth`, `make synth-unit UNIT=<unit>` |
-| Layout at 1875 ps | every net routed, no router DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by `mk_ingest` +958.1 / +27.6 ps, `mk_ogcorr` +174.6 / +39.2 ps and `mk_calsched` +163.7 / +2.2 ps whole (the first and last on their RTL before the reference configuration error), and by `mk_guard_resid` (8.9 % of `mk_guard`) +72.2 / +45.4 ps, `mk_pbank_div` (9.0 % of `mk_pbank`) +688.0 / +28.5 ps, `mk_bweq_lane` (6.9 % of `mk_bweq`) +81.1 / +60.7 ps and `mk_gsi_agsi` at one slot +158.0 / +32.0 ps, 0 DRC each; `mk_axis_out` missed hold at its macro write-data pins in two attempts on its earlier RTL, and after its RAM write change met hold at the clock tree step but stopped in detailed routing with no path to some macro pins in two attempts; `mk_regs` not laid out on its registered read path; other runs not made (`doc/flow.rst`, sections 7.4 and 7.5) | `make pnr-unit RUN=<run>` |
-| Gate level | one top-level test beat for beat with the model, control outputs known after reset from X | on the RTL before the fixes of this release: `top.smoke` and `top.mode_change` exact with the `mk_ingest`, `mk_calsched`, `mk_ogcorr`, `mk_regs`, `mk_pbank` and `mk_guard` netlists, the stage's own module and its Pass 1 slot 2 and Pass 2 lane modules, each in an otherwise RTL design, `top.smoke` with the `mk_axis_out` netlist, and both with the glue netlist, which keeps the `STAGE` of each stage; X-start check with valid inputs rising over unknown data after resets of one and four edges passed on the `mk_ingest`, `mk_calsched`, `mk_axis_out`, `mk_ogcorr`, `mk_regs`, `mk_pbank` and `mk_farrow_est` netlists and on `mk_guard` after one edge, finding 7 of 10 single-reset removals; not run on the netlists of the changed units, on `mk_farrow_est`, `mk_nlms` and `mk_bweq` beat for beat, or on the aGSI module and Pass 1 slots 0 and 1 (`doc/flow.rst`, section 11.4) | `make gate`, `make gate-reset`, `make gate-reset-break` |
-| Bandwidth model | (no target) | 58.29 dB in auto mode, 59.85 dB with the plant's parameters against 59.8 dB for the double-precision model; 60.5 dB in the study with the committed tables | `make test T=top.bandwidth`, `make study` |
+| Item | Requirement | Measured | Make target | Run |
+|---|---|---|---|---|
+| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | 57.83 dB against 58.04 dB, worst spur -86.5 dBFS, with 0.14 LSB rms thermal noise | `make test T=top.target1_accuracy` | seed 1, Verification Plan, section 5 |
+| Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` | seed 1, Verification Plan, section 5 |
+| Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB of target 1 | four seeds with thermal noise, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected | `make test T='top.target3_robustness*'` | seed 1, Verification Plan, section 5 |
+| Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode | 107 cycles, 1,620 beats over 112 mode settings | `make test T=top.target4_latency` | seed 1, Verification Plan, section 5 |
+| Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every passing top-level test | `make test` | CI at `de623b8` |
+| Block-parallel form | convergence shown against a double-precision model | two-pass aGSI-Q with the committed tables 60.9 dB against 61.1 dB for the sequential aGSI in the target 1 case, largest shortfall 0.4 dB over the study | `make study` | Convergence Study, section 9 |
+| Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | CI at `de623b8` |
+| Lint, elaboration | Verilator `-Wall` and slang clean with every waiver reasoned, no latch, loop, undriven or multiply driven net | passed | `make lint`, `make elab` | CI at `de623b8` |
+| Code coverage | 90 % of lines and branches, the test plan's cover points | 100 % of lines and branches | `make coverage` | CI at `de623b8` |
+| Formal | proofs at small sizes where the block has ordering, ownership, loss or progress to show | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | CI at `de623b8` |
+| Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | CI at `de623b8` |
+| Synthesis, every unit and the stage, 1875 ps | full-size design synthesized and timed, failing paths fixed in the RTL | met in every unit, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 / +36.7 ps, 1 h 2 min and 6.2 GB peak | `make synth` | `aa03c9c`, Build and Check Flow, section 6.5 |
+| Synthesis, `mk_regs` | as above | 29,496 cells, +716.5 / +52.0 ps | `make synth-unit UNIT=mk_regs` | present RTL, Build and Check Flow, section 6.5 |
+| Synthesis, `mk_guard` | as above | 65,271 cells, +92.2 / +36.7 ps | `make synth-unit UNIT=mk_guard` | present RTL, Build and Check Flow, section 6.5 |
+| Synthesis, `mk_axis_out` | as above | 5,195 cells, +399.4 / -1.4 ps, hold missed at the macro write pins with ideal clocks | `make synth-unit UNIT=mk_axis_out` | present RTL, Build and Check Flow, section 7.4 |
+| Synthesis, `mk_calsched`, `mk_ingest`, glue | as above | no figure of the present RTL | `make synth-unit`, `make synth-glue` | not recorded |
+| Layout, `mk_ingest` whole | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met, +958.1 / +27.6 ps, 0 DRC | `make pnr-unit RUN=mk_ingest` | `5f61dff`, before the reference configuration error |
+| Layout, `mk_ogcorr` whole | as above | met, +174.6 / +39.2 ps, 0 DRC | `make pnr-unit RUN=mk_ogcorr` | `4942a30` |
+| Layout, `mk_calsched` whole | as above | met, +163.7 / +2.2 ps, 0 DRC | `make pnr-unit RUN=mk_calsched` | `157ea5c`, before the reference configuration error |
+| Layout, `mk_guard_resid` (8.9 % of `mk_guard`) | as above | met, +72.2 / +45.4 ps, 0 DRC | `make pnr-unit RUN=mk_guard_resid` | `157ea5c` |
+| Layout, `mk_pbank_div` (9.0 % of `mk_pbank`) | as above | met, +688.0 / +28.5 ps, 0 DRC | `make pnr-unit RUN=mk_pbank_div` | `157ea5c` |
+| Layout, `mk_gsi_agsi` at one slot (0.6 % of the stage) | as above | met, +158.0 / +32.0 ps, 0 DRC | `make pnr-unit RUN=mk_gsi_agsi_slot1` | `157ea5c` |
+| Layout, one `mk_bweq` lane filter (6.9 % of `mk_bweq`) | as above | met, +81.1 / +60.7 ps, 0 DRC | `make pnr-unit RUN=mk_bweq_lane` | `0d1668a` |
+| Layout, `mk_axis_out` whole | as above | not met, two attempts on the earlier RTL missed hold at the macro write-data pins, two on the present RTL stopped in detailed routing (`DRT-0255`) | `make pnr-unit RUN=mk_axis_out` | Build and Check Flow, section 7.4 |
+| Layout, `mk_regs` whole | as above | no layout of the present RTL | `make pnr-unit RUN=mk_regs` | Build and Check Flow, section 7.5 |
+| Layout, `mk_guard_wdog`, `mk_cos_lookup` | as above | not finished | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
+| Layout, `mk_nlms_loop`, `mk_nlms_norm`, `mk_gsi_pass1_slot2` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
+| Layout, `mk_guard_oob`, `mk_gsi_pass1`, `mk_gsi_pass2`, `mk_gsi_agsi` (above 40,000 cells) | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
+| Gate level, glue of `mk_top` | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact | `make gate GATE_UNITS=glue` | netlist `5100945df3`, before the last `mk_guard` change |
+| Gate level, `mk_ingest`, `mk_calsched`, `mk_ogcorr`, `mk_regs`, `mk_pbank`, `mk_guard` | as above | `top.smoke` and `top.mode_change` exact | `make gate` | earlier flow, Build and Check Flow, section 11.4 |
+| Gate level, `mk_axis_out` | as above | `top.smoke` exact | `make gate` | earlier flow, Build and Check Flow, section 11.4 |
+| Gate level, stage own module, Pass 1 slot 2, Pass 2 lane | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | earlier flow, Build and Check Flow, section 11.4 |
+| Gate level, `mk_farrow_est`, `mk_nlms`, `mk_bweq`, aGSI, Pass 1 slots 0 and 1 | as above | not run | `make gate` | Build and Check Flow, section 11.4 |
+| X-start, `mk_ingest`, `mk_calsched`, `mk_axis_out`, `mk_ogcorr`, `mk_regs`, `mk_pbank`, `mk_farrow_est` | started from X in Icarus, every control output known after reset | passed after resets of one and four edges | `make gate-reset` | `0d1668a` |
+| X-start, `mk_guard` | as above | passed after a reset of one edge | `make gate-reset GATE_RESET_CYCLES=1` | `0d1668a` |
+| X-start, `mk_nlms`, `mk_bweq`, stage, glue wiring | as above | not run | `make gate-reset` | Build and Check Flow, section 11.4 |
+| X-start, single-reset removals | (no requirement) | 7 of 10 found, the 3 missed cannot reach a port | `make gate-reset-break` | `0d1668a` |
 
-Thirteen estimator runs at Msigma 63 or with the bandwidth model, and LMS at
-the step size of the method paper, miss the target 2 figure while matching
-the model exactly. They, the layout and gate-level runs not yet made and
-every other open item are in `doc/known_issues.rst`.
+The netlists of every gate-level and X-start row above must be mapped and
+simulated again, because the RTL or `rtl/mk_defs.vh` has changed since. The
+13 known failures are twelve estimator runs at Msigma 63 or with the
+bandwidth model and LMS at the step size of the method paper, which miss the
+target 2 figure. They and every other open item are listed in the
+Merak-TIADC Known Issues (`doc/known_issues.rst`).
 
 ## Use
 
-The test command, which continuous integration runs through `.ci/run`, is
+`make ci` is the command that continuous integration runs (through
+`.ci/run`). It creates a Python environment in `build/venv` and runs lint,
+the coefficient check, the model tests, every unit testbench, the top-level
+tests with their comparison against the bit-accurate model, the elaboration
+checks, the formal proofs, the mutants and coverage. `make help` lists every
+target, and the Merak-TIADC Build and Check Flow (`doc/flow.rst`)
+describes them.
 
-```
-make ci
-```
+`make synth` synthesizes each unit of `mk_top` once at full size, and the
+stage once with its Pass 1 slots, Pass 2 lanes and aGSI unit kept as modules,
+because six full stages do not fit a 24 GB machine flat. It times each
+netlist with OpenSTA for setup at the slow corner and hold at the fast
+corner, and times the glue of `mk_top` against a register on every unit
+port. No path is timed through two units, and stages 2 to 6 are not
+synthesized apart from stage 1. `make synth` does not fail on a negative
+slack, so its table must be read (Build and Check Flow, section 6).
 
-It creates a Python environment in `build/venv`, then runs lint, the
-coefficient check, the model tests, every unit testbench, the top-level tests
-with their comparison against the bit-accurate model, the elaboration checks,
-the formal proofs, the mutants and coverage. `make help` lists every target,
-and `doc/flow.rst` describes them.
+`make pnr` lays out, from one config (`syn/config.mk`) and one SDC, the units
+of up to 40,000 cells whole (`mk_ingest`, `mk_ogcorr`, `mk_calsched`,
+`mk_axis_out` and `mk_regs`, the last two with floorplans of their own). The
+larger units have no parameter for fewer lanes or slots and go as the
+modules they contain: `mk_pbank_div`, `mk_cos_lookup` of `mk_farrow_est`,
+`mk_guard_resid`, `mk_guard_wdog` and `mk_guard_oob`, `mk_nlms_loop` and
+`mk_nlms_norm`, and one `mk_bweq` lane filter. A stage with fewer lanes does
+not fit its latency at full filter length, so the stage goes as the modules
+that its synthesis keeps: Pass 1 slots 0 and 2, one Pass 2 lane, and aGSI at
+three slots and at one. Every run synthesizes its RTL again, and the logic of
+a unit outside its modules has no layout (Build and Check Flow, section 7).
 
-`make synth` is hierarchical, because six full stages do not fit a 24 GB
-machine flat. Each unit is synthesized once at full size by the stock
-OpenROAD flow for ASAP7 from `syn/config.mk` and `syn/constraint.sdc` and
-timed by OpenSTA at the slow and fast corners, with hierarchy kept inside
-the stage at one Pass 1 slot, one Pass 2 lane and the aGSI unit. The glue of
-`mk_top` is timed with a register on every unit port. Stages 2 to 6 are not
-synthesized apart from stage 1, and no path is timed through two units.
-The steps run side by side under a memory bound, and the table of
-`doc/flow.rst`, section 6.5, comes from one run.
+`make gate` runs `top.smoke` and `top.mode_change` with the netlists of one
+or a few units in an otherwise RTL design, and with one kept module of the
+stage netlist at a time in stage 1, and compares every beat with the model.
+`make gate-reset` starts each unit netlist alone from X in Icarus and checks
+the wiring of the glue (Build and Check Flow, section 11). Both run outside
+CI.
 
-`make pnr` lays out each unit of up to 40,000 cells whole from the same
-config and SDC (`mk_regs` with a floorplan of its own for its 9,208 ports).
-The larger units have no parameter for fewer lanes or slots and go as the
-modules they contain, each with a config naming its unit and its share:
-`mk_pbank_div` 6,047 cells, `mk_cos_lookup` 8,162, `mk_guard_resid` 5,650,
-`mk_guard_wdog` 13,574, `mk_guard_oob` 45,109, `mk_nlms_loop` 23,008 and
-`mk_nlms_norm` 39,367 (one of three each), and one `mk_bweq` lane filter
-12,372. A stage with fewer lanes does not fit its latency at full filter
-length, so the stage goes as the modules its synthesis keeps: Pass 1 slot 0
-59,867 and slot 2 39,483, one Pass 2 lane 56,153, and aGSI 96,707 (11,549 at
-one slot). Runs above 40,000 cells are not laid out, and the logic of a unit
-outside its modules has no layout (section 7 of `doc/flow.rst`).
-
-`make gate` runs the top-level tests with the netlists of one or a few units
-at a time in an otherwise RTL design, and with one kept module of the stage
-netlist (or the stage's own module) at a time in stage 1, because the whole
-netlist does not fit a 24 GB machine under Verilator. `make gate-reset`
-starts every unit netlist alone from X in Icarus, the stage as its own module
-with the kept modules as X sources, and checks the wiring of the glue
-(section 11 of `doc/flow.rst`). Both run outside CI and do not yet cover
-every netlist, as `doc/known_issues.rst` lists.
-
-The specification is `doc/interface.rst` (ports, registers and behaviour)
-with `doc/datapath.rst`, `doc/estimator.rst` and `doc/bank.rst`.
+The specification is the Merak-TIADC Interface Specification
+(`doc/interface.rst`, ports, registers and behaviour), with the Datapath and
+Unit Contract, the Estimator and the Parameter Bank documents in `doc/`.
 
 ## Layout
 
@@ -141,7 +169,7 @@ with `doc/datapath.rst`, `doc/estimator.rst` and `doc/bank.rst`.
 | `dv/sva/`, `dv/formal/` | bound assertion checkers, SymbiYosys proofs |
 | `dv/sim_models/` | simulation models of the ASAP7 register-file macros |
 | `dv/model/` | double-precision and bit-accurate NumPy models |
-| `dv/mutants/` | deliberate test bugs for mutation testing |
+| `dv/mutants/` | mutant table, fault operators and equivalence checks |
 | `dv/gate/` | gate-level simulation and X-start reset check |
 | `doc/` | specification and reports (reStructuredText) |
 | `syn/` | OpenROAD flow configuration, constraints and timing scripts |

@@ -1209,16 +1209,16 @@ The wider halo and die did not remove the failure, so the channel width
 between macros is not its cause. Global routing used at most 19 % of any
 layer. The cause has not been found, and the unit has no layout figure.
 
-These figures come from OpenSTA in OpenROAD with placement parasitics, before
-the repair on the snapshot that the flow writes with ``CTS_SNAPSHOTS=1`` and
+The figures of the table of the write register forms come from OpenSTA in
+OpenROAD with placement parasitics, before the repair on the snapshot that the flow writes with ``CTS_SNAPSHOTS=1`` and
 after it on the database of the clock tree step. For the first form, the
 repair was replayed on its snapshot and stopped at the same 1,073 buffers.
 ``make synth-unit UNIT=mk_axis_out`` on the present RTL gives 5,195 cells,
 +399.4 ps of setup slack at the slow corner and -1.4 ps of hold at the fast
 corner at 294 endpoints, the worst at a macro write-data pin, because with
 ideal clocks a flop that drives a macro pin directly is 1 to 2 ps short of the
-50 ps hold. The full
-layout of the present RTL has not been run.
+50 ps hold. Both full layouts of the present RTL stopped in detailed
+routing, as listed above.
 
 7.5 Not Laid Out
 ----------------

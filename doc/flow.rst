@@ -1618,6 +1618,19 @@ ran one after the other at these commits.
        took 3 s more than two hours. A first attempt lost its top-level build
        to a signal after 936 s, with the machine short of memory, and was
        started again
+   * - 2
+     - ``0952f7e``
+     - 32 min (1,935 s)
+     - ``taskset -c 0,1`` on a fresh clone with an empty ``HOME``, every
+       other process of the machine kept on cores 2 to 7, which ran a layout
+       and gate-level builds at a load average of 6 to 10. The RTL,
+       testbench, model, scripts and Makefile are those of ``de623b8``, with
+       the cuts of section 10.5. Lint, test (81 runs, 13 known failures),
+       elab, formal (8 runs), mutants (33 killed) and coverage (100% of lines
+       and branches) passed. Test took 1,763 s with the top-level build at
+       1,226 s, and the run used 2,932 s of user and 209 s of system time
+       with a peak of 3.3 GB in one process. The compiler cache started empty
+       and served 461 of 694 compiles within the run
 
 The slang front end read ``mk_top.v`` alone in 417 s before the row tables of
 ``mk_gsi_tap_sum`` were built once per instance, and in 41 s after. ``make
@@ -1748,8 +1761,8 @@ time, and they were not measured on two cores.
        49.2 s against 4.8 s), about 30 min more over the 56 runs
      - no, ``-O1`` was not measured
 
-The present flow was not run on two cores, so its time is an estimate and
-not a measurement. It starts from the parts of the ``0d1668a`` run above, on
+The present flow was measured on two cores at ``0952f7e`` in 32 min (section
+10.3), below the estimate that was made before that run. The estimate started from the parts of the ``0d1668a`` run above, on
 cores as loaded as those. That run took 7,203 s, and for about 3,570 s of it
 one of the two cores was idle while a single thread ran (lint, Verilator, the
 last 748 s of the top-level compile, compiles of one file, elab, formal, the
@@ -1761,8 +1774,9 @@ quarter to two fifths of every unit compile). The work left fills two cores
 for about 4,590 s, and coverage adds 4 s at the end, so the estimate is about
 77 min against 120 min. The longest chain, the top-level build (140 s and
 then 2,836 s for its larger ``-Os`` file) with its runs, is shorter than that.
-The estimate assumes that both cores stay busy and rests on processor times
-taken under load.
+The estimate assumed that both cores stay busy and rested on processor times
+taken under load. The measured run is shorter mostly because its machine was
+less loaded, so its top-level build took 1,226 s against 2,995 s.
 
 11. Gate-Level Simulation
 =========================

@@ -278,17 +278,3 @@ are reported without failing it. The open items are listed in the table.
        first cycle after reset and loads ``pass_age_reg`` before its value
        is read. In each case the unknown value never reaches a port, so no
        check at the ports can find it.
-   * - CI on two cores is measured at the limit and the cuts are not
-       measured
-     - ``.ci/run`` at commit ``0d1668a`` passed on two cores in 7,203 s, 3 s
-       over two hours, with the other six cores of the machine loaded by
-       builds and layout and less than 3 GB of memory free (Merak-TIADC Build
-       and Check Flow, section 10.3). The build and run time was then cut
-       (compiler cache, Verilator and C++ compile as separate steps, unit
-       models at ``-O0``, mutant rows one per core and longest first, two
-       checks side by side), with each cut measured on its own piece, and the
-       whole run on two cores is estimated at about 77 minutes from processor
-       times (section 10.5). That estimate has not been measured by a
-       two-core run. On eight cores the whole run took 24 minutes at commit
-       ``01dad1b`` and 37 minutes at commit ``de623b8``, each beside other
-       builds.

@@ -628,7 +628,7 @@ figures that the tests measure.
      - 1,620 beats at 107 cycles over 112 mode settings
      - fixed, at most 120
    * - ``converge``, ``bandwidth``, ``smoke``
-     - SNDR 56.7 dB, 56.2 dB and 61.3 dB
+     - SNDR 56.7 dB, 58.3 dB and 61.3 dB
      - 50 dB
    * - ``guard_rollback_trim``
      - largest distance from the converged value after the rollback 1.09e-4
@@ -661,8 +661,11 @@ figures that the tests measure.
 The unit testbenches (``dv/unit``) and the model tests all passed in the same
 run. Code coverage is reported in the Merak-TIADC Code Coverage document.
 
-The results above predate the read data of the setup-phase cycle and the
-reference configuration error. The runs with the comparison of ``irq`` in
-every cycle are listed in the Merak-TIADC Known Issues. The model tests,
+The table was first taken before the read data of the setup-phase cycle and
+the reference configuration error were added. The ``.ci/run`` of commit
+``0952f7e`` (RTL as at ``de623b8``, two cores, Merak-TIADC Build and Check
+Flow, section 10.4) ran every test with ``irq`` compared in every cycle and
+printed the same target 1 to 4 figures and the SNDR of ``converge``,
+``bandwidth`` and ``smoke`` given above. The model tests,
 ``dv/model/tests/test_fixed_regs.py`` included, pass on the model with the
 register header that carries the new bits.

@@ -30,14 +30,6 @@ are reported without failing it. The open items are listed in the table.
      - ``top.est_lms`` (``MU`` 0.2) leaves a beta error of 1.4e-6 after
        20,000 samples. The specification recommends ``MU`` 0.5 for LMS,
        which ``top.est_lms_mu05`` runs.
-   * - The target figures predate the last RTL changes
-     - The figures of the Merak-TIADC Verification Plan, section 5, come from
-       a ``make test`` run before the read data of the APB setup phase, the
-       comparison of ``irq`` in every cycle and the reference configuration
-       error. On the RTL of commit ``de623b8``, which has not changed since,
-       ``make test`` passed in the CI run of the Merak-TIADC Build and Check
-       Flow, section 10.3 (81 runs, 13 known failures), so every target test
-       met its limits there, but the figures of that run are not recorded.
    * - Target 3 parameter moves at ``MU`` 1.0 with thermal noise leave
        about 30% margin
      - With 0.14 LSB rms of noise the estimator's own jitter takes a

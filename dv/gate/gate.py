@@ -1251,12 +1251,39 @@ def reset_nets(cells):
     return active_high, inverted
 
 
+def front_gate(flop, driver, reset, readers=None):
+    """Gate in front of the D pin of a flop, through any buffers between them.
+
+    The mapping puts a buffer between the reset gate and D where the gate
+    output has a high load, so buffers without a reset input are passed. With
+    readers given, every net on the way must feed the next cell alone, so that
+    an edit of the gate reaches this flop only. Returns None where no gate is
+    found.
+    """
+    net = flop["pins"].get("D")
+    passed = set()
+    while net is not None and net not in passed:
+        passed.add(net)
+        gate = driver.get(net)
+        if gate is None or gate["kind"].startswith("DFF"):
+            return None
+        if readers is not None and len(readers.get(net, [])) != 1:
+            return None
+        inputs = [n for p, n in gate["pins"].items() if p not in OUTPUT_PINS]
+        buffer = gate["kind"].startswith("BUF") and len(gate["pins"]) == 2
+        if not buffer or any(n in reset for n in inputs):
+            return gate
+        net = gate["pins"].get("A")
+    return None
+
+
 def reset_flops(text):
     """Flops whose D pin is driven by a gate with a reset input, as (instance, output pin).
 
-    Yosys also names flops after synchronous-reset cells where a data register
-    loads a constant under some condition, so names are not used. A reset
-    that the mapping moved upstream of the gate in front of D is not found.
+    Buffers between that gate and D are passed. Yosys also names flops after
+    synchronous-reset cells where a data register loads a constant under some
+    condition, so names are not used. A reset that the mapping moved upstream
+    of the gate in front of D is not found.
     """
     cells = parse_cells(text)
     driver = {}
@@ -1269,7 +1296,7 @@ def reset_flops(text):
     for cell in cells:
         if not cell["kind"].startswith("DFF"):
             continue
-        gate = driver.get(cell["pins"].get("D"))
+        gate = front_gate(cell, driver, active_high | inverted)
         inputs = [n for p, n in gate["pins"].items() if p not in OUTPUT_PINS] if gate else []
         if any(n in active_high or n in inverted for n in inputs):
             output = "QN" if "QN" in cell["pins"] else "Q"
@@ -1343,11 +1370,8 @@ def break_reset(netlist, port, scratch, flop_name=None):
 
         order.sort(key=lambda flop: not in_loop(flop))
     for flop in order:
-        gate = driver.get(flop["pins"].get("D"))
-        if gate is None or gate["kind"].startswith("DFF"):
-            continue
-        output = next(n for p, n in gate["pins"].items() if p in OUTPUT_PINS)
-        if len(readers.get(output, [])) != 1:
+        gate = front_gate(flop, driver, active_high | inverted, readers)
+        if gate is None:
             continue
         for pin, net in gate["pins"].items():
             if pin in OUTPUT_PINS:

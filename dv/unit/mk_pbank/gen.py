@@ -193,12 +193,14 @@ def stimulus(rng):
     est = list(random_params(rng, 0.4))
     stage = [[0] * LANES for _ in range(3)]
     good = list(random_params(rng, 0.5))
+    held = set()
 
     def cycle_inputs():
         lane = rng.randrange(LANES)
         which = rng.randrange(3)
         limit = (ALPHA_LIMIT, BETA_LIMIT, PHI_LIMIT)[which]
-        est[which][lane] = rng.randint(-limit, limit)
+        if which not in held:
+            est[which][lane] = rng.randint(-limit, limit)
         inputs = dict(state)
         inputs.update({"est_alpha": list(est[0]), "est_beta": list(est[1]), "est_phi": list(est[2]),
                        "stage_alpha": list(stage[0]), "stage_beta": list(stage[1]),
@@ -228,9 +230,13 @@ def stimulus(rng):
     # Reset state, then the first timer commit at cycle 1023
     yield from run(1200)
 
-    # Multiplicative gain case: every beta at one end of its range
+    # Multiplicative gain case: odd betas at the upper limit, even ones at
+    # minus half of it. The betas are held through the timer commit at cycle
+    # 2047, because the random walk would otherwise replace them before it.
     est[1] = [BETA_LIMIT if k % 2 else -BETA_LIMIT // 2 for k in range(LANES)]
+    held.add(1)
     yield from run(1000)
+    held.clear()
 
     # Timer below the minimum acts as 128
     yield from run(600, interval=5)

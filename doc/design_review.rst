@@ -10,8 +10,12 @@ part in it and who saw only the requirements and the plan. Each finding below
 is a concrete failing case worked through the plan. The plan was corrected
 before the specification was written. Findings R1 to R12 and the lesser
 observations R18 to R25 come from that review, and a later reading of the
-corrected plan added R13 to R17. A finding whose test does not pass, or whose
-run was not made, is also listed in Merak-TIADC Known Issues
+corrected plan added R13 to R17. The cascaded timing and bandwidth
+compensation, an extension of the plan for the later work of the
+requirements, was reviewed in the same way and gave C1 to C5. The cascade
+mode is not built, so no test or run covers those five findings, and each row
+names the test that would. A finding whose test does not pass, or whose run
+was not made, is also listed in Merak-TIADC Known Issues
 (``doc/known_issues.rst``).
 
 2. Test Names
@@ -102,8 +106,10 @@ them.
        invalidates it.
      - ``top.guard_startup`` (start-up and a timing to bandwidth model change
        with the target 3 guard settings, both converging below 1e-6),
-       ``mk_nlms.outlier`` (recommended guard settings from start-up, with a
-       parameter step, a freeze and a reference change)
+       ``mk_nlms.outlier`` (outlier multiple 4, floor 1 LSB, ceiling 0.25 and
+       ``REJECT_RESTART`` 8 from start-up, with a parameter step, a freeze
+       and a reference change, equal to the unit model but with no
+       convergence check)
    * - R4
      - Invalid blocks and pre-reset register contents fed the stage windows
        and the estimator.
@@ -186,9 +192,11 @@ them.
      - The stage is parameterized in lanes and taps. A stage with fewer
        lanes does not elaborate at full filter length, so the layout flow
        takes the three modules that stage synthesis keeps instead.
-     - ``make synth`` (stage step, cell count of the full-size stage). The
-       layout runs ``mk_gsi_pass1``, ``mk_gsi_pass2`` and ``mk_gsi_agsi`` of
-       ``make pnr`` were not made, so no run covers the layout part (known
+     - ``make synth`` (stage step, cell count of the full-size stage),
+       ``make pnr-unit RUN=mk_gsi_agsi_slot1`` (the aGSI unit at one slot,
+       0.6 % of the stage, met). The runs ``mk_gsi_pass1``,
+       ``mk_gsi_pass1_slot2``, ``mk_gsi_pass2`` and ``mk_gsi_agsi`` were not
+       made, so Pass 1, Pass 2 and the full aGSI unit have no layout (known
        issue).
    * - R12
      - Offset and gain as ``(y - alpha)*g`` is three operations in series
@@ -206,8 +214,9 @@ them.
      - high
      - ``g_k = (1 + mean beta)/(1 + beta_k)`` and ``o_k = -alpha_k*g_k``.
        The mean phi is removed only in the timing model.
-     - ``mk_pbank`` (odd and even betas at opposite ends of their range,
-       gains checked against the model)
+     - ``mk_pbank`` (a mean-removed timer commit with odd betas at the
+       upper limit and even ones at minus half of it, and mean-removed
+       commits of random betas, gains checked against the unit model)
    * - R14
      - Discarding the backlog withdrew a beat already offered on the stream,
        which breaks the AXI4-Stream rule that valid and payload hold until
@@ -283,7 +292,7 @@ them.
        reserved sample.
      - ``mk_nlms.guard`` (random over-range and invalid blocks, rejections
        against the model), ``top.target3_robustness`` (every clipping burst
-       raises over-range rejections), ``top.ovr_reserved``
+       carries clipped and reject flags), ``top.ovr_reserved``
    * - R22
      - The last-good copy held only the reciprocal gain, so a rollback could
        not give beta back to the estimator.
@@ -316,3 +325,67 @@ them.
        filter is chosen with it.
      - ``make study`` (Merak-TIADC Convergence Study, sections 2 to 5),
        ``make coeffs-check``
+   * - C1
+     - The two structures in series solve the timing and the bandwidth
+       systems one after the other, while a sub-ADC's row is the convolution
+       of its own timing and bandwidth responses. With the method paper's
+       timing vectors and a bandwidth phi in [-0.1, 0.1] the error is about 3e-3
+       of full scale, near -50 dB SNDR against 58 dB for the joint solve.
+     - high
+     - The cascade is kept, and its envelope over the product of the rms
+       timing phi and the rms spread of the bandwidth phi is stated.
+       Accuracy is measured against the joint double-precision solve, on a
+       plant inside the envelope.
+     - None, because the cascade mode is not built. It needs a study of the
+       cascade against the joint solve with the envelope curve in
+       ``make study``, and a top-level cascade accuracy test against the
+       joint double-precision solve.
+   * - C2
+     - One 12-bit DAC word cannot carry two tones in two Nyquist zones. Each
+       zone filter passes the other tone's image, so the estimator fits four
+       tones, and a shared word clips when the two amplitudes exceed full
+       scale.
+     - high
+     - A second DAC word port, ``cal_dac_word2``, with the same lead and
+       strobes, and a DAC and zone of its own outside the block.
+     - None, because the cascade mode is not built. It needs a top-level
+       test that compares both DAC words with the model, run with a
+       calibration path model of two DACs in two zones.
+   * - C3
+     - Plain NLMS on beta, phi_t and phi_b is badly conditioned, because the
+       phase effect of phi_b nearly duplicates that of phi_t. 1e-6 takes
+       about 110,000 samples instead of 40,000.
+     - high
+     - Preconditioned update with the inverse mean Gram matrix of the
+       programmed tones, formed by mk_farrow_est after its serial pass, and
+       the identity in the single models.
+     - None, because the cascade mode is not built. It needs a cascade
+       convergence run (32 seeds, 40,000 samples) and a unit test of the
+       preconditioning matrix against the model.
+   * - C4
+     - Tones on odd multiples of 1/64 turn both step by a quarter turn
+       between visits, which leaves three observables for four unknowns.
+       Rank is lost whenever ``16*Msigma*(f2 - f1)`` or
+       ``16*Msigma*(f2 + f1)`` is a whole number, and
+       the residual stays small, so the guard sees nothing.
+     - high
+     - A rule on both phase steps for the programmed Msigma, checked by
+       mk_calsched on every frequency or Msigma change. A breach is a
+       reference configuration error (no update, status bit, interrupt).
+     - None, because the cascade mode is not built. It needs top-level tests
+       that break each rule once and check no update, the status bit and the
+       interrupt, and then recover. The single-tone phase step rule of the
+       Estimator specification, section 10.1, is not checked either (known
+       issue).
+   * - C5
+     - Removing the mean phi_b at commit leaves a per-sub-ADC error near
+       1.5e-3 at 0.8 pi and a passband tilt, because a common bandwidth shift
+       is not a common delay.
+     - medium
+     - The means of beta and phi_t are removed, phi_b never, and phi_b is
+       clamped like phi_t.
+     - None, because the cascade mode is not built. It needs a bank unit
+       test and the bandwidth and cascade top-level tests with mean removal
+       on. In the bandwidth model that is built, phi is not mean-removed
+       (Parameter Bank, section 3.3), which ``mk_pbank`` checks in its
+       bandwidth commits.

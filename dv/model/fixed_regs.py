@@ -105,10 +105,44 @@ IRQ_ACQUIRE = 7
 IRQ_REF_ERROR = 8
 IRQ_MASK = 0x1FF
 
-STATUS_REF_ERROR = 11
+# CTRL and STATUS fields: bit offset and width
+CTRL_FIELDS = {
+    "mode":      (0, 2),
+    "model":     (2, 1),
+    "form":      (3, 1),
+    "iter":      (4, 3),
+    "est_lms":   (7, 1),
+    "cm_remove": (8, 1),
+}
+STATUS_FIELDS = {
+    "active_bank":    (0, 1),
+    "commit_pending": (1, 1),
+    "est_busy":       (2, 1),
+    "acquisition":    (3, 1),
+    "lead_draining":  (4, 1),
+    "bank_model":     (5, 1),
+    "last_good":      (6, 1),
+    "backoff":        (7, 3),
+    "oob":            (10, 1),
+    "ref_error":      (11, 1),
+}
+STATUS_REF_ERROR = STATUS_FIELDS["ref_error"][0]
 
 LATENCY_VALUE = 107
 PAR_MASK = 0xFFFFFF
+
+
+def field(word, offset, width):
+    return (word >> offset) & ((1 << width) - 1)
+
+
+def status_word(fields):
+    """STATUS from its field values, by name."""
+    word = 0
+    for name, value in fields.items():
+        offset, width = STATUS_FIELDS[name]
+        word |= (int(value) & ((1 << width) - 1)) << offset
+    return word
 
 
 def sign_extend(value, width):
@@ -158,13 +192,8 @@ class RegisterFile:
 
     def decode(self):
         ctrl = self.values[REG_CTRL]
-        return {
-            "mode": ctrl & 3,
-            "model": (ctrl >> 2) & 1,
-            "form": (ctrl >> 3) & 1,
-            "iter": (ctrl >> 4) & 7,
-            "est_lms": (ctrl >> 7) & 1,
-            "cm_remove": (ctrl >> 8) & 1,
+        decoded = {name: field(ctrl, *place) for name, place in CTRL_FIELDS.items()}
+        return decoded | {
             "msigma": self.values[REG_MSIGMA],
             "lead": self.values[REG_LEAD],
             "lane_delay": [(self.values[REG_LANE_DELAY] >> (2 * k)) & 3 for k in range(16)],

@@ -94,17 +94,18 @@ class Top:
         self.cycle = 0
 
     def status(self):
-        bits = self.pbank.active
-        bits |= int(self.pbank.commit_pending(self.cycle)) << 1
-        bits |= int(self.estimator.busy(self.cycle)) << 2
-        bits |= self.guard.acq << 3
-        bits |= int(self.draining) << 4
-        bits |= self.pbank.active_model() << 5
-        bits |= self.guard.good_valid << 6
-        bits |= self.guard.backoff << 7
-        bits |= self.oob_flag(self.cycle) << 10
-        bits |= self.ref_error << regs_map.STATUS_REF_ERROR
-        return bits
+        return regs_map.status_word({
+            "active_bank": self.pbank.active,
+            "commit_pending": self.pbank.commit_pending(self.cycle),
+            "est_busy": self.estimator.busy(self.cycle),
+            "acquisition": self.guard.acq,
+            "lead_draining": self.draining,
+            "bank_model": self.pbank.active_model(),
+            "last_good": self.guard.good_valid,
+            "backoff": self.guard.backoff,
+            "oob": self.oob_flag(self.cycle),
+            "ref_error": self.ref_error,
+        })
 
     def read_record(self, access_cycle, addr):
         rdata, error = self.regs.read(addr, self.units)

@@ -39,6 +39,10 @@ TUSER_OOB = 35
 # after it ends before the power has fallen below it
 OOB_RISE_BLOCKS = 8
 OOB_FALL_BLOCKS = 80
+# Target of each target test, and the sizes the requirements fix
+TARGET_TESTS = {"target1_accuracy": "1", "target3_robustness": "3"}
+FFT_POINTS = 65536
+EVENT_SAMPLES = {"burst": 1000, "tone": 5000}
 
 
 class CheckError(Exception):
@@ -503,11 +507,39 @@ def robustness(meta, obs, traces):
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
+def required_measurements(meta):
+    """Failures of a target test whose run description lacks a measurement.
+
+    The target checks run only on what meta.txt names, so a target test that
+    lost a note would otherwise pass without its measurement.
+    """
+    test = meta.get("test")
+    target = TARGET_TESTS.get(test)
+    if target is None:
+        return []
+    failures = []
+    if meta.get("target") != target:
+        failures.append(f"{test} names no target {target} in meta.txt")
+    if "metrics_from" not in meta or "latency" not in meta:
+        failures.append(f"{test} has no measurement window")
+    elif target == "1" and 16 * int(meta.get("metrics_beats", "0")) != FFT_POINTS:
+        failures.append(f"{test} measures {16 * int(meta.get('metrics_beats', '0'))} samples, "
+                        f"not {FFT_POINTS}")
+    if target == "3":
+        for kind, length in EVENT_SAMPLES.items():
+            spans = [int(end, 16) - int(begin, 16) for name, begin, end in meta["event"]
+                     if name == kind]
+            if not spans or any(span != length for span in spans):
+                failures.append(f"{test} has no {kind} event of {length} samples")
+    return failures
+
+
 def check(run_dir, python):
     meta = read_meta(run_dir)
     failures = []
     if int(meta["errors"]) != 0:
         failures.append(f"simulation reported {meta['errors']} errors")
+    failures += required_measurements(meta)
 
     trace_path = run_dir / "trace.json" if meta.get("target") == "3" else None
     expected_path = run_replay(run_dir, python, trace_path)

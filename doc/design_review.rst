@@ -329,8 +329,9 @@ them.
      - The two structures in series solve the timing and the bandwidth
        systems one after the other, while a sub-ADC's row is the convolution
        of its own timing and bandwidth responses. With the method paper's
-       timing vectors and a bandwidth phi in [-0.1, 0.1] the error is about 3e-3
-       of full scale, near -50 dB SNDR against 58 dB for the joint solve.
+       timing vectors and a bandwidth phi in [-0.1, 0.1] the error is about
+       3e-3 of full scale, near -50 dB SNDR against 58 dB for the joint
+       solve.
      - high
      - The cascade is kept, and its envelope over the product of the rms
        timing phi and the rms spread of the bandwidth phi is stated.
@@ -352,9 +353,10 @@ them.
        test that compares both DAC words with the model, run with a
        calibration path model of two DACs in two zones.
    * - C3
-     - Plain NLMS on beta, phi_t and phi_b is badly conditioned, because the
-       phase effect of phi_b nearly duplicates that of phi_t. 1e-6 takes
-       about 110,000 samples instead of 40,000.
+     - Plain NLMS on beta and the timing and bandwidth phi is badly
+       conditioned, because the phase effect of the bandwidth phi nearly
+       duplicates that of the timing phi. 1e-6 takes about 110,000 samples
+       instead of 40,000.
      - high
      - Preconditioned update with the inverse mean Gram matrix of the
        programmed tones, formed by mk_farrow_est after its serial pass, and
@@ -366,26 +368,26 @@ them.
      - Tones on odd multiples of 1/64 turn both step by a quarter turn
        between visits, which leaves three observables for four unknowns.
        Rank is lost whenever ``16*Msigma*(f2 - f1)`` or
-       ``16*Msigma*(f2 + f1)`` is a whole number, and
-       the residual stays small, so the guard sees nothing.
+       ``16*Msigma*(f2 + f1)`` is a whole number, and the residual stays
+       small, so the guard sees nothing.
      - high
      - A rule on both phase steps for the programmed Msigma, checked by
        mk_calsched on every frequency or Msigma change. A breach is a
        reference configuration error (no update, status bit, interrupt).
      - None, because the cascade mode is not built. It needs top-level tests
        that break each rule once and check no update, the status bit and the
-       interrupt, and then recover. The single-tone phase step rule of the
-       Estimator specification, section 10.1, is not checked either (known
+       interrupt, and then recover. The single-tone phase step rule of
+       Merak-TIADC Estimator, section 10.1, is not checked either (known
        issue).
    * - C5
-     - Removing the mean phi_b at commit leaves a per-sub-ADC error near
-       1.5e-3 at 0.8 pi and a passband tilt, because a common bandwidth shift
-       is not a common delay.
+     - Removing the mean bandwidth phi at commit leaves a per-sub-ADC error
+       near 1.5e-3 at 0.8 pi and a passband tilt, because a common bandwidth
+       shift is not a common delay.
      - medium
-     - The means of beta and phi_t are removed, phi_b never, and phi_b is
-       clamped like phi_t.
+     - The means of beta and the timing phi are removed, the mean bandwidth
+       phi never, and the bandwidth phi is clamped like the timing phi.
      - None, because the cascade mode is not built. It needs a bank unit
        test and the bandwidth and cascade top-level tests with mean removal
        on. In the bandwidth model that is built, phi is not mean-removed
-       (Parameter Bank, section 3.3), which ``mk_pbank`` checks in its
-       bandwidth commits.
+       (Merak-TIADC Parameter Bank, section 3.3), which ``mk_pbank`` checks
+       in its bandwidth commits.

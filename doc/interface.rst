@@ -282,8 +282,8 @@ Requests from the timer, ``CMD.COMMIT`` and a model change merge into one
 pending commit, whose source follows the mode in force when it starts. A
 change of ``CTRL.MODEL`` always requests a commit, and the signal path
 switches model with the flip, so every block uses ``hinv`` computed for its
-own model. The commit timer counts ``COMMIT_INTERVAL`` clocks (at least 128)
-in auto mode only. Snapshot values are clamped to the parameter limits, so a
+own model. The commit timer counts ``COMMIT_INTERVAL`` clocks in auto mode only. A
+stored value below 128 acts as 128. Snapshot values are clamped to the parameter limits, so a
 staged value outside them is loaded at the limit. ``STATUS.COMMIT_PENDING``
 reads 1 from the cycle after the first request until the flip.
 
@@ -463,7 +463,7 @@ values in hexadecimal.
      - ``COMMIT_INTERVAL``
      - RW
      - 00000400
-     - 19:0 auto commit period in clocks, at least 128
+     - 19:0 auto commit period in clocks, a value below 128 acts as 128
    * - 0x030
      - ``CMD``
      - WO
@@ -594,7 +594,7 @@ values in hexadecimal.
      - ``CNT_FREEZE``
      - RO
      - 00000000
-     - watchdog rollbacks
+     - watchdog divergences, with or without a rollback load
    * - 0x098
      - ``CNT_OVERFLOW``
      - RO
@@ -628,22 +628,28 @@ values in hexadecimal.
    * - 0x300 + 16k
      - ``BANK_A[k]``
      - RO
-     - 00000000
+     - see below
      - +0 alpha, +4 beta, +8 phi as snapshot, +C g
    * - 0x400 + 16k
      - ``BANK_B[k]``
      - RO
-     - 00000000
+     - see below
      - same for bank B
    * - 0x500 + 16k
      - ``DERIVED[k]``
      - RO
-     - 00000000
+     - see below
      - active bank: +0 o, +4 hinv, +8 hp1, +C hp2 (16:0) and hp3 (30:17,
        its sign in bit 31)
 
-Signed fields read sign-extended to 32 bits. The guard registers store and
-read back all 32 bits, and only the bits listed are used. Their function is
+Both banks reset to zero parameters (section 7), so after reset alpha, beta
+and phi read 0, ``+C`` g of either bank reads 00040000 (1.0), and
+``DERIVED[k]`` reads o 00001000, hinv 00040000 (1.0) and 0 in ``+8`` and
+``+C``.
+
+Signed fields read sign-extended to 32 bits. The guard registers from
+``OUTLIER_MULT`` on store and read back all 32 bits, and only the bits listed
+are used. ``GUARD_CTRL`` stores bits 3:0 only. Their function is
 given in the Estimator specification, section 7, which also lists the values
 recommended for the robustness case of the requirements.
 
@@ -734,5 +740,6 @@ than reset.
 
 The reference error bit sets when ``STATUS.REF_ERROR`` rises. It is set from
 cycle ``c + 1`` when ``STATUS.REF_ERROR`` is 1 in cycle ``c`` and was 0 in
-cycle ``c - 1``, or when ``c`` is the first cycle after reset. An error that
+cycle ``c - 1``. ``STATUS.REF_ERROR`` is 0 in cycle 0 (section 3.4), so
+the bit never sets in the first cycle after reset. An error that
 stays present does not set the bit again after it has been cleared.

@@ -16,6 +16,11 @@ are reported without failing it. The open items are listed in the table.
 
    * - Item
      - Reason
+   * - Cascaded timing and bandwidth compensation is not built
+     - It is the first item of the later work of the requirements. There is
+       no cascade value of ``CTRL.MODEL``, no ``CTRL.SPLIT`` and no second
+       calibration DAC word, so design review findings C1 to C5 have no test
+       or run (Merak-TIADC Design Review, section 2).
    * - Estimator convergence at Msigma 63 and in the bandwidth model
      - Twelve ``top.est_*`` runs (the six ``est_m63_*`` runs and the six
        ``est_m9_band*`` and ``est_m11_band*`` runs) miss the target 2 figure

@@ -169,7 +169,9 @@ ones, are left out of that estimate, as a perfect guard would. For target 3
 the converged value of each of the 48 parameters is its mean over the 1,024
 cycles before the events start, and the value in force in that last cycle and
 every later write must lie within 1e-3 of it. A missing file, an unparsed
-record or a crash of the checker fails the test.
+record or a crash of the checker fails the test, and so does a target run whose
+record lacks its target note, its measurement window or, for target 3, its
+events.
 
 1.4 Record formats
 ------------------

@@ -35,6 +35,18 @@ are reported without failing it. The open items are listed in the table.
      - ``top.est_lms`` (``MU`` 0.2) leaves a beta error of 1.4e-6 after
        20,000 samples. The specification recommends ``MU`` 0.5 for LMS,
        which ``top.est_lms_mu05`` runs.
+   * - The target 3 check reads "every event is flagged" per burst and per
+       rejected code
+     - ``check.py`` requires every replaced reserved code whose error lies
+       above the outlier threshold in force to be rejected, and a replaced
+       code inside the threshold passes without a flag. A clipping burst
+       counts as flagged when any of its beats carries the clipped flag and
+       any carries the reject flag. The share of replaced reserved samples
+       (1 % in the requirements) is not checked, only that at least one was
+       replaced (the runs replace 86 to 107 of about 9,500). The SNDR outside
+       the events is compared with the double-precision model on the samples
+       of the same run, which is the criterion of target 1, not with the
+       figure that ``top.target1_accuracy`` measures.
    * - Target 3 parameter moves at ``MU`` 1.0 with thermal noise leave
        about 30% margin
      - With 0.14 LSB rms of noise the estimator's own jitter takes a

@@ -19,6 +19,10 @@ package tb_pkg;
   localparam bit [31:0] REF_BAND_HIGH = 32'h6666_6666;  // largest legal positive step
   localparam bit [31:0] REF_BAND_LOW = 32'h9999_999A;  // smallest legal negative step
 
+  // Reference terms at the 23-bit limit, counted by tb_ref_probe
+  longint ref_term_high[4];
+  longint ref_term_low[4];
+
   function automatic real magnitude(real value);
     return value < 0.0 ? -value : value;
   endfunction

@@ -202,6 +202,7 @@ task automatic run_test();
     "branch_outlier_run":  test_branch_outlier_run();
     "branch_backoff":      test_branch_backoff();
     "branch_ref_sat":      test_branch_ref_sat();
+    "branch_ref_term_sat": test_branch_ref_term_sat();
     "soak":                test_soak();
     "apb_read_timing":     test_apb_read_timing();
     "ref_band":            test_ref_band();

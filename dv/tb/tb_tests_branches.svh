@@ -236,3 +236,91 @@ task automatic test_branch_ref_sat();
                         end_count - start_count));
   finish();
 endtask
+
+// -----------------------------------------------------------------------------
+// Reference terms at the 23-bit limit from a legal reference
+// -----------------------------------------------------------------------------
+// At 0x6600_0000, inside the design band, |G_2| of the timing model is 3.12,
+// so u_2 passes |u_l| < 4 on about 14 of the 128 slot phases once A is 1.3.
+// A path gain of 1.3 at REF_AMP 2047 gives that tone with matched trims, and
+// sub-ADC gains of 0.76 keep every reserved sample inside full scale. The
+// largest TRIM_AMP word then takes u_1 and u_3 past the limit as well, while
+// u_0 = ac of the timing model stays below it.
+task automatic count_ref_terms(output longint high[4], output longint low[4]);
+  foreach (high[l]) begin
+    high[l] = ref_term_high[l];
+    low[l]  = ref_term_low[l];
+  end
+endtask
+
+task automatic expect_ref_terms(string what, longint high[4], longint low[4], bit [3:0] saturated);
+  longint now_high[4], now_low[4];
+  count_ref_terms(now_high, now_low);
+  for (int l = 0; l < 4; l++) begin
+    longint up = now_high[l] - high[l];
+    longint down = now_low[l] - low[l];
+    $display("%s: u_%0d at +limit on %0d slots, at -limit on %0d", what, l, up, down);
+    if (saturated[l] && up + down == 0)
+      env.error($sformatf("%s: u_%0d never at its limit", what, l));
+    if (!saturated[l] && up + down != 0)
+      env.error($sformatf("%s: u_%0d at its limit on %0d slots", what, l, up + down));
+    if (saturated[l] && up + down != 0)
+      env.cover_hit($sformatf("reference term u_%0d at its limit", l));
+  end
+endtask
+
+task automatic test_branch_ref_term_sat();
+  localparam bit [31:0] FREQ = 32'h6600_0000;
+  localparam int REF_AMP = 2047;
+  localparam bit [31:0] TRIM_AMP_TOP = 32'h0003_FFFF;
+  longint high[4], low[4], start_count, end_count;
+  real state[48];
+  real ma, mb, mp;
+  env.budget = 6000;
+  env.path.gain = 1.3;
+  env.conv.paper_vectors();
+  foreach (env.conv.alpha[k]) begin
+    env.conv.alpha[k] = 0.1 * env.conv.alpha[k];
+    env.conv.beta[k]  = -0.24;
+  end
+  env.conv.multitone(0.95);
+  start();
+  setup_reference_at(7, FREQ, REF_AMP);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  $display("matched trims: TRIM_AMP %h", env.path.trim_amp(FREQ, REF_AMP));
+  expect_ref_error(0, "reference at 0x6600_0000");
+
+  // Matched trims, u_2 only
+  tick(300);
+  count_ref_terms(high, low);
+  read_counter(REG_CNT_UPDATE, start_count);
+  for (int i = 0; i < 5; i++) begin
+    tick(400);
+    read_state(state);
+  end
+  read_counter(REG_CNT_UPDATE, end_count);
+  $display("matched trims: %0d updates", end_count - start_count);
+  if (end_count == start_count) env.error("matched trims: no estimator update");
+  expect_ref_terms("matched trims", high, low, 4'b0100);
+  expect_counter(REG_CNT_REJ_OVR, 0, "matched trims: CNT_REJ_OVR");
+  live_error(ma, mb, mp, 1);
+  $display("matched trims: mean-square error alpha %.3e beta %.3e phi %.3e", ma, mb, mp);
+
+  // Largest TRIM_AMP word, u_1 to u_3
+  apb_write(REG_TRIM_AMP, TRIM_AMP_TOP);
+  tick(20);
+  count_ref_terms(high, low);
+  read_counter(REG_CNT_UPDATE, start_count);
+  for (int i = 0; i < 3; i++) begin
+    tick(400);
+    read_state(state);
+  end
+  read_counter(REG_CNT_UPDATE, end_count);
+  $display("TRIM_AMP %h: %0d updates", TRIM_AMP_TOP, end_count - start_count);
+  if (end_count == start_count) env.error("largest TRIM_AMP: no estimator update");
+  expect_ref_terms("largest TRIM_AMP", high, low, 4'b1110);
+  expect_ref_error(0, "largest TRIM_AMP");
+  apb_write(REG_CTRL, ctrl_word(MODE_FREEZE));
+  tick(40);
+  finish();
+endtask

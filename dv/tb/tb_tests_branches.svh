@@ -265,7 +265,7 @@ task automatic expect_ref_terms(string what, longint high[4], longint low[4], bi
     if (!saturated[l] && up + down != 0)
       env.error($sformatf("%s: u_%0d at its limit on %0d slots", what, l, up + down));
     if (saturated[l] && up + down != 0)
-      env.cover_hit($sformatf("reference term u_%0d at its limit", l));
+      env.cover_hit($sformatf("reference term of subfilter %0d at its limit", l));
   end
 endtask
 

@@ -92,12 +92,18 @@ are reported without failing it. The open items are listed in the table.
        against a threshold of 20,000, so the start-up reading of design
        review finding R10 does not hold at this monitor.
        ``top.guard_oob_startup`` uses an offset pattern at 0.875 pi.
-   * - No top-level test drives a reference term to its saturation limit
-     - ``top.branch_ref_sat`` drove ``u_2`` to its 23-bit limit with
-       ``REF_FREQ`` 0x7D00_0000. That value is now a reference configuration
-       error, so its slots are dropped before ``mk_farrow_est`` uses them and
-       the test checks that nothing updates. A legal reference that
-       saturates ``u_l`` has not been searched for.
+   * - ``TRIM_AMP`` is not checked against the reference terms
+     - In the timing model ``|G_2|`` reaches 3.14 at the edge of the design
+       band, so ``u_2`` saturates from ``TRIM_AMP`` 0x145A6 (1.272) at
+       ``REF_FREQ`` 0x6666_6666, and ``u_1`` and ``u_3`` from 0x1977F and
+       0x1874A. The rules of the Merak-TIADC Estimator, section 10.2, check
+       ``REF_FREQ`` only, so such a setting updates with saturated reference
+       terms and raises no error. With the trim matched to the tone this
+       needs more than 1.27 of full scale at the sub-ADC input, which stays
+       in range only for sub-ADC gains below 0.79. ``top.branch_ref_term_sat``
+       runs both cases against the model. No reference term of the
+       bandwidth model, and not ``u_0`` of the timing model, can saturate at
+       any legal setting (``dv/model/tests/test_reference_terms.py``).
    * - The top-level Msigma sweep covers two of its four change pairs at
        every residue
      - ``top.msigma_sweep`` runs 9 to 7 and 63 to 7 at every residue, and 7

@@ -380,6 +380,15 @@ checks. Each is also compared with the bit-accurate model.
        2028, offsets and gains that keep reserved samples inside full scale
      - ``REF_ERROR`` set, live state read every 400 clocks and unchanged,
        no estimator update, ``CNT_REJ_OVR`` 0
+   * - ``branch_ref_term_sat``
+     - timing model, ``REF_FREQ`` 0x6600_0000, ``REF_AMP`` 2047 through a
+       path gain of 1.3 with the trims matched (``TRIM_AMP`` 0x14CA3) and
+       sub-ADC gains 0.76, then ``TRIM_AMP`` 0x3FFFF
+     - ``REF_ERROR`` clear and updates in both parts. With the matched trims
+       ``u_2`` reaches its limit and ``u_0``, ``u_1`` and ``u_3`` never do,
+       with ``CNT_REJ_OVR`` 0. At 0x3FFFF ``u_1`` to ``u_3`` reach their
+       limits and ``u_0`` does not. The terms are counted on ``fe_slot_u``
+       of ``mk_farrow_est`` by the probe ``dv/tb/tb_ref_probe.sv``
    * - ``ref_band``
      - auto mode converged at ``REF_FREQ`` 0x3400_0000, then 0x6666_6667
        with a clipping burst and a valid gap, 0x7D00_0000, the band edges
@@ -585,6 +594,12 @@ not reached.
      - ``branch_outlier_run``
    * - guard step backoff held at 7
      - ``branch_backoff``
+   * - reference term of subfilter 1 at its limit
+     - ``branch_ref_term_sat``
+   * - reference term of subfilter 2 at its limit
+     - ``branch_ref_term_sat``
+   * - reference term of subfilter 3 at its limit
+     - ``branch_ref_term_sat``
 
 5. Results
 ==========

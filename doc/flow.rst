@@ -966,8 +966,9 @@ table (``pnr_table.md``) for the README.
 The figures below come from ``make pnr-unit RUN=<run>``, ``mk_ogcorr`` on a
 copy of the tree at commit ``4942a30``, ``mk_ingest`` on a copy at commit
 ``5f61dff`` (after its codes were reset with their tag) and the other runs on
-a copy at commit ``157ea5c`` with the configs of this section, and
-``mk_bweq_lane`` on a copy at commit ``0d1668a`` with four threads. The machine has
+a copy at commit ``157ea5c`` with the configs of this section,
+``mk_bweq_lane`` on a copy at commit ``0d1668a`` with four threads, and
+``mk_regs`` on a copy at commit ``0952f7e`` with four threads. The machine has
 8 cores and was shared with other builds at a load average of 11 to 27, and
 up to four runs went side by side with ``NUM_CORES=3`` (``mk_ogcorr`` and
 the first ``mk_ingest`` ran alone with eight threads). Slack is taken after routing,
@@ -1060,6 +1061,17 @@ synthesis to the final report. The table is the reStructuredText output of
      - 2 h 4 min, 9.5 GB
      - met
 
+   * - ``mk_regs``
+     - ``mk_regs``
+     - whole unit, pins one track apart at 20 % utilization
+     - 29,496
+     - 39,227
+     - +279.9 ps
+     - +52.2 ps
+     - 0
+     - 1 h 20 min, 13.2 GB
+     - met
+
 Every net of these runs is routed, and the SDC that the flow wrote at the end
 holds a minimum and a maximum delay on every port. The other two corner
 checks also pass, with setup slack at the fast corner and hold slack at the
@@ -1086,6 +1098,18 @@ load average of 20 to 65, so its time is an upper bound. Detailed routing
 needed six iterations (1,222, 89, 33, 1, 1 and 0 violations) and peaked at
 4.4 GB, and its setup slack at the fast corner and hold slack at the slow
 corner are +705.1 ps and +71.6 ps.
+
+``mk_regs`` ran alone among the layouts with four threads, beside gate-level
+builds and a two-core CI run at a load average of 6 to 10. Its metric reports
+between the steps take about 20 minutes each at 9,208 ports, so the flow ran
+up to routing with ``SKIP_REPORT_METRICS=1`` and ``make pnr-unit
+RUN=mk_regs`` then ran the final report and the corner check as usual. The
+time in the table is that of the steps without those reports. The clock tree
+step repaired hold with 268 buffers. Detailed routing needed eight iterations
+(10,078, 1,509, 897, 17, 2, 1, 1 and 0 violations) and peaked at 13.2 GB with
+four threads. Setup slack at the fast corner and hold slack at the slow
+corner are +649.9 ps and +68.3 ps. The read path from ``s_apb_paddr`` now
+ends at the read-data register, and no setup endpoint fails.
 
 ``mk_axis_out`` does not complete after two attempts. Its FIFO RAM takes the
 write data straight from the ports ``s_out_data`` and ``s_out_tag``, whose
@@ -1232,22 +1256,6 @@ could finish is not counted as an attempt.
    * - Run
      - Cells after synthesis
      - State
-   * - ``mk_regs``
-     - 29,496 (28,042 on the earlier RTL)
-     - second attempt, on the earlier RTL, not finished when these results
-       were taken (the first stopped in pin placement, section 7.2). Its
-       intermediate metric
-       reports took about 20 minutes each, so after placement it was resumed
-       with ``SKIP_REPORT_METRICS=1`` up to routing, and the final report
-       runs as usual. The clock tree step found all 32 failing setup
-       endpoints at ``s_apb_prdata``, at -351.4 ps, and its repair had
-       reached -160.3 ps at best after 800 iterations when this was
-       written. In the RTL of that attempt the read path ran from
-       ``s_apb_paddr`` through the multiplexer of every readback port to
-       ``s_apb_prdata`` with no register, within the 750 ps that the port
-       delays leave, and it had +126.5 ps after synthesis. The present RTL
-       ends the path at a read-data register (section 6.5), and no layout
-       has been run on it.
    * - ``mk_guard_wdog``
      - 13,574
      - second attempt in detailed routing when these results were taken.

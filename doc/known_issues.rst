@@ -192,19 +192,6 @@ are reported without failing it. The open items are listed in the table.
        2 um macro halo and then at 30 % with a 6 um halo
        (``syn/pnr/mk_axis_out.mk``). The cause has not been found
        (Merak-TIADC Build and Check Flow, section 7.4).
-   * - ``mk_regs`` has no layout on its registered read path
-     - The read data is now selected in the APB setup phase into a register
-       that drives ``s_apb_prdata`` (Merak-TIADC Interface Specification,
-       section 6.1), so the path from ``s_apb_paddr`` ends at that register
-       with +725.3 ps of setup slack after synthesis (Merak-TIADC Build and
-       Check Flow, section 6.5). The two layout attempts were made on the
-       earlier RTL, in which the path reached ``s_apb_prdata`` with no
-       register. The first stopped in pin placement, and after the clock
-       tree step of the second all 32 bits failed at -351.4 ps within the
-       750 ps that the port delays left, and the repair had reached
-       -160.3 ps after 800 iterations when it was last reported. The register leaves the path 1,312.5 ps after
-       the input delay, but ``make pnr-unit RUN=mk_regs`` has not completed
-       on the present RTL.
    * - ``mk_cos_lookup`` has no layout
      - Its first detailed routing iteration took 80 minutes with three
        threads at 39 % utilization and left more than 7,400 violations, with
@@ -215,13 +202,14 @@ are reported without failing it. The open items are listed in the table.
        reduced copy of the table routes with fewer violations at the new
        floorplan, but the full run has not been made again.
    * - Layout covers part of the design
-     - Seven runs meet every layout check (Merak-TIADC Build and Check Flow,
-       section 7.4): ``mk_ingest``, ``mk_ogcorr`` and ``mk_calsched`` whole,
+     - Eight runs meet every layout check (Merak-TIADC Build and Check Flow,
+       section 7.4): ``mk_ingest``, ``mk_ogcorr``, ``mk_regs`` and
+       ``mk_calsched`` whole,
        and ``mk_guard_resid``, ``mk_pbank_div``, ``mk_bweq_lane`` and
        ``mk_gsi_agsi`` at one slot (8.9 % of ``mk_guard``, 9.0 % of
        ``mk_pbank``, 6.9 % of ``mk_bweq``, 0.6 % of the stage). The
        ``mk_calsched`` and ``mk_ingest`` runs are of their RTL before the
-       reference configuration error. ``mk_axis_out``, ``mk_regs`` and
+       reference configuration error. ``mk_axis_out`` and
        ``mk_cos_lookup`` have no layout (items above). The second attempt of
        ``mk_guard_wdog`` was in detailed routing when these results were
        taken. ``mk_nlms_loop``, ``mk_nlms_norm`` and ``mk_gsi_pass1_slot2``

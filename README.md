@@ -95,7 +95,7 @@ been made says so.
 | Layout, `mk_gsi_agsi` at one slot (0.6 % of the stage) | as above | met, +158.0 / +32.0 ps, 0 DRC | `make pnr-unit RUN=mk_gsi_agsi_slot1` | `157ea5c` |
 | Layout, one `mk_bweq` lane filter (6.9 % of `mk_bweq`) | as above | met, +81.1 / +60.7 ps, 0 DRC | `make pnr-unit RUN=mk_bweq_lane` | `0d1668a` |
 | Layout, `mk_axis_out` whole | as above | not met, two attempts on the earlier RTL missed hold at the macro write-data pins, two on the present RTL stopped in detailed routing (`DRT-0255`) | `make pnr-unit RUN=mk_axis_out` | Build and Check Flow, section 7.4 |
-| Layout, `mk_regs` whole | as above | no layout of the present RTL | `make pnr-unit RUN=mk_regs` | Build and Check Flow, section 7.5 |
+| Layout, `mk_regs` whole | as above | met, +279.9 / +52.2 ps, 0 DRC | `make pnr-unit RUN=mk_regs` | `0952f7e` |
 | Layout, `mk_guard_wdog`, `mk_cos_lookup` | as above | not finished | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
 | Layout, `mk_nlms_loop`, `mk_nlms_norm`, `mk_gsi_pass1_slot2` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
 | Layout, `mk_guard_oob`, `mk_gsi_pass1`, `mk_gsi_pass2`, `mk_gsi_agsi` (above 40,000 cells) | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |

@@ -968,7 +968,8 @@ copy of the tree at commit ``4942a30``, ``mk_ingest`` on a copy at commit
 ``5f61dff`` (after its codes were reset with their tag) and the other runs on
 a copy at commit ``157ea5c`` with the configs of this section,
 ``mk_bweq_lane`` on a copy at commit ``0d1668a`` with four threads, and
-``mk_regs`` on a copy at commit ``0952f7e`` with four threads. The machine has
+``mk_regs`` and ``mk_cos_lookup`` on a copy at commit ``0952f7e`` with four
+threads, one after the other. The machine has
 8 cores and was shared with other builds at a load average of 11 to 27, and
 up to four runs went side by side with ``NUM_CORES=3`` (``mk_ogcorr`` and
 the first ``mk_ingest`` ran alone with eight threads). Slack is taken after routing,
@@ -1071,6 +1072,16 @@ synthesis to the final report. The table is the reStructuredText output of
      - 0
      - 1 h 20 min, 13.2 GB
      - met
+   * - ``mk_cos_lookup``
+     - ``mk_farrow_est``
+     - ``mk_cos_lookup``, 6.6 % of 123,955 cells, floorplan of section 7.5.1
+     - 8,162
+     - 8,392
+     - +119.0 ps
+     - +95.6 ps
+     - 0
+     - 30 min, 4.8 GB
+     - met
 
 Every net of these runs is routed, and the SDC that the flow wrote at the end
 holds a minimum and a maximum delay on every port. The other two corner
@@ -1110,6 +1121,13 @@ step repaired hold with 268 buffers. Detailed routing needed eight iterations
 four threads. Setup slack at the fast corner and hold slack at the slow
 corner are +649.9 ps and +68.3 ps. The read path from ``s_apb_paddr`` now
 ends at the read-data register, and no setup endpoint fails.
+
+``mk_cos_lookup`` ran at the floorplan of section 7.5.1 with four threads,
+after ``mk_regs`` and under the same load. Detailed routing needed five
+iterations (5,039, 1,619, 1,594, 39 and 0 violations), against more than
+7,400 left after 80 minutes of the first iteration at the earlier floorplan.
+Setup slack at the fast corner and hold slack at the slow corner are
++682.0 ps and +112.2 ps.
 
 ``mk_axis_out`` does not complete after two attempts. Its FIFO RAM takes the
 write data straight from the ports ``s_out_data`` and ``s_out_tag``, whose
@@ -1262,13 +1280,6 @@ could finish is not counted as an attempt.
        The first stopped in pin placement at 3,552 ports against 3,028 pin
        slots, and ``syn/pnr/mk_guard_wdog.mk`` now places the pins one track
        apart.
-   * - ``mk_cos_lookup``
-     - 8,162
-     - stopped in detailed routing, not an attempt. Iteration 0 of the router
-       took 80 minutes with three threads and left more than 7,400 violations
-       at 90 %, although global routing had no overflow at 39 % utilization,
-       so the run was stopped. Its floorplan has since
-       been changed (section 7.5.1) and the run has not been made again.
    * - ``mk_nlms_loop``, ``mk_nlms_norm``, ``mk_gsi_pass1_slot2``
      - 23,008, 39,367, 39,483
      - not started, because layouts run one at a time and these could not
@@ -1365,8 +1376,9 @@ threads.
      - 712, of which 553 on M2 (345 end-of-line keep-out)
 
 The new floorplan lowers the pin density by about 40 % for 27 % more wire,
-and the slack after global routing is unchanged. Detailed routing of the
-whole block at the new floorplan has not been run.
+and the slack after global routing is unchanged. The whole block then routed
+at the new floorplan in five iterations with no violation left (section
+7.4).
 
 8. Mutation Testing
 ===================

@@ -192,25 +192,16 @@ are reported without failing it. The open items are listed in the table.
        2 um macro halo and then at 30 % with a 6 um halo
        (``syn/pnr/mk_axis_out.mk``). The cause has not been found
        (Merak-TIADC Build and Check Flow, section 7.4).
-   * - ``mk_cos_lookup`` has no layout
-     - Its first detailed routing iteration took 80 minutes with three
-       threads at 39 % utilization and left more than 7,400 violations, with
-       no overflow in global routing, so the run was stopped. The cause is
-       pin access on M2 between densely packed table gates, and the run
-       config now sets 25 % utilization, a placement density of 0.45 and
-       cell padding (Merak-TIADC Build and Check Flow, section 7.5.1). A
-       reduced copy of the table routes with fewer violations at the new
-       floorplan, but the full run has not been made again.
    * - Layout covers part of the design
-     - Eight runs meet every layout check (Merak-TIADC Build and Check Flow,
+     - Nine runs meet every layout check (Merak-TIADC Build and Check Flow,
        section 7.4): ``mk_ingest``, ``mk_ogcorr``, ``mk_regs`` and
-       ``mk_calsched`` whole,
-       and ``mk_guard_resid``, ``mk_pbank_div``, ``mk_bweq_lane`` and
-       ``mk_gsi_agsi`` at one slot (8.9 % of ``mk_guard``, 9.0 % of
-       ``mk_pbank``, 6.9 % of ``mk_bweq``, 0.6 % of the stage). The
+       ``mk_calsched`` whole, and ``mk_guard_resid``, ``mk_pbank_div``,
+       ``mk_cos_lookup``, ``mk_bweq_lane`` and ``mk_gsi_agsi`` at one slot
+       (8.9 % of ``mk_guard``, 9.0 % of ``mk_pbank``, 6.6 % of
+       ``mk_farrow_est``, 6.9 % of ``mk_bweq``, 0.6 % of the stage). The
        ``mk_calsched`` and ``mk_ingest`` runs are of their RTL before the
-       reference configuration error. ``mk_axis_out`` and
-       ``mk_cos_lookup`` have no layout (items above). The second attempt of
+       reference configuration error. ``mk_axis_out`` has no layout
+       (item above). The second attempt of
        ``mk_guard_wdog`` was in detailed routing when these results were
        taken. ``mk_nlms_loop``, ``mk_nlms_norm`` and ``mk_gsi_pass1_slot2``
        were not started. ``mk_guard_oob`` (45,109 cells), Pass 1 slot 0, one

@@ -96,7 +96,8 @@ been made says so.
 | Layout, one `mk_bweq` lane filter (6.9 % of `mk_bweq`) | as above | met, +81.1 / +60.7 ps, 0 DRC | `make pnr-unit RUN=mk_bweq_lane` | `0d1668a` |
 | Layout, `mk_axis_out` whole | as above | not met, two attempts on the earlier RTL missed hold at the macro write-data pins, two on the present RTL stopped in detailed routing (`DRT-0255`) | `make pnr-unit RUN=mk_axis_out` | Build and Check Flow, section 7.4 |
 | Layout, `mk_regs` whole | as above | met, +279.9 / +52.2 ps, 0 DRC | `make pnr-unit RUN=mk_regs` | `0952f7e` |
-| Layout, `mk_guard_wdog`, `mk_cos_lookup` | as above | not finished | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
+| Layout, `mk_cos_lookup` (6.6 % of `mk_farrow_est`) | as above | met, +119.0 / +95.6 ps, 0 DRC | `make pnr-unit RUN=mk_cos_lookup` | `0952f7e` |
+| Layout, `mk_guard_wdog` | as above | not finished | `make pnr-unit RUN=mk_guard_wdog` | Build and Check Flow, section 7.5 |
 | Layout, `mk_nlms_loop`, `mk_nlms_norm`, `mk_gsi_pass1_slot2` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
 | Layout, `mk_guard_oob`, `mk_gsi_pass1`, `mk_gsi_pass2`, `mk_gsi_agsi` (above 40,000 cells) | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
 | Gate level, glue of `mk_top` | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact | `make gate GATE_UNITS=glue` | netlist `5100945df3`, before the last `mk_guard` change |

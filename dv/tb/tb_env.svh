@@ -39,6 +39,9 @@ class tb_env;
   int ovr_on_next_cal;  // lane whose next calibration sample clips, -1 none
   longint ovr_cal_sample;  // sample index where it was applied
   real outlier_rate;  // share of calibration samples replaced by random codes
+  longint outlier_from;  // replacement span [outlier_from, outlier_to), all when negative
+  longint outlier_to;
+  longint outlier_draws;  // reserved samples drawn for replacement
   longint outliers;
   longint event_samples[$];  // samples outside normal operation
   longint reject_samples[$];  // reserved samples the guard must reject
@@ -106,6 +109,9 @@ class tb_env;
     ovr_on_next_cal = -1;
     ovr_cal_sample  = -1;
     outlier_rate    = 0.0;
+    outlier_from    = 0;
+    outlier_to      = -1;
+    outlier_draws   = 0;
     outliers        = 0;
     last_commit     = -1000;
     foreach (strobe_cycle[i]) strobe_cycle[i] = -1;
@@ -228,12 +234,16 @@ class tb_env;
         // without a reject flag
         if (nco_freq_ring[source_slot] <= REF_BAND_HIGH || nco_freq_ring[source_slot] >= REF_BAND_LOW)
           reject_samples.push_back(n);
-      end else if (cal && outlier_rate > 0.0 && plant_rng.uniform() < outlier_rate) begin
-        code = 12'(plant_rng.next());
-        ovr  = 0;
-        outliers++;
-        rec.note($sformatf("spoiled %0h", n));
-        event_samples.push_back(n);
+      end else if (cal && outlier_rate > 0.0 &&
+                   (outlier_to < 0 || (n >= outlier_from && n < outlier_to))) begin
+        outlier_draws++;
+        if (plant_rng.uniform() < outlier_rate) begin
+          code = 12'(plant_rng.next());
+          ovr  = 0;
+          outliers++;
+          rec.note($sformatf("spoiled %0h", n));
+          event_samples.push_back(n);
+        end
       end
       adc_data[ADC_W*k+:ADC_W] = code;
       adc_ovr[k] = ovr;

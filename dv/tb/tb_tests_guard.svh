@@ -184,7 +184,14 @@ task automatic test_target3_robustness();
   env.rec.note("metrics_beats 4096");
   env.rec.note($sformatf("lead %0d", env.path.lead));
   env.rec.note("target 3");
+
+  // Replacements over the measurement window only, so that every one has its
+  // beat and its residual test inside the run
+  env.outlier_from = 16 * env.cycle;
+  env.outlier_to   = 16 * (env.cycle + 4096);
   env.outlier_rate = 0.01;
+  env.rec.note($sformatf("replacement %0h %0h %.4f", env.outlier_from, env.outlier_to,
+                         env.outlier_rate));
   burst_at[0] = 16 * (env.cycle + 400);
   burst_at[1] = 16 * (env.cycle + 2800);
   tone_at = 16 * (env.cycle + 1400);
@@ -211,8 +218,9 @@ task automatic test_target3_robustness();
   read_counter(REG_CNT_OOB, count);
   if (count == 0) env.error("target 3: the out-of-band tone raised no out-of-band event");
   read_counter(REG_CNT_REJ_OUTLIER, count);
-  $display("target 3: %0d reserved samples replaced, %0d rejected as outliers", env.outliers,
-           count);
+  $display("target 3: %0d of %0d reserved samples replaced, %0d rejected as outliers",
+           env.outliers, env.outlier_draws, count);
+  env.rec.note($sformatf("replaced %0d %0d", env.outliers, env.outlier_draws));
   if (env.outliers == 0) env.error("target 3: no reserved sample was replaced");
   read_counter(REG_CNT_FREEZE, count);
   if (count != 0) env.error($sformatf("target 3: %0d watchdog rollbacks", count));

@@ -35,6 +35,13 @@ PARAM_LSB = 2.0 ** -22
 TUSER_CLIP = 16
 TUSER_REJECT = 34
 TUSER_OOB = 35
+# T0 of a reserved sample is the cycle its block reaches the port plus LAT_INGEST
+LAT_INGEST = 2
+REG_LANE_DELAY = 0x010
+REG_GUARD_CTRL = 0x04C
+GUARD_CTRL_RESET = 0x2
+# The replaced count must lie within this many binomial standard deviations
+SHARE_SIGMAS = 4.0
 # blocks after the tone starts before its power reaches the threshold, and
 # after it ends before the power has fallen below it
 OOB_RISE_BLOCKS = 8
@@ -43,6 +50,7 @@ OOB_FALL_BLOCKS = 80
 TARGET_TESTS = {"target1_accuracy": "1", "target3_robustness": "3"}
 FFT_POINTS = 65536
 EVENT_SAMPLES = {"burst": 1000, "tone": 5000}
+REPLACED_SHARE = 0.01
 
 
 class CheckError(Exception):
@@ -93,8 +101,8 @@ def read_records(path):
 
 
 def read_timeline(path):
-    """Port codes, resets and APB writes of the timeline."""
-    codes, valid, writes, resets = {}, {}, [], []
+    """Port codes, valid and over-range bits, APB writes and resets of the timeline."""
+    codes, valid, ovr, writes, resets = {}, {}, {}, [], []
     for line in path.read_text().splitlines():
         if not line or line.startswith("#"):
             continue
@@ -105,11 +113,12 @@ def read_timeline(path):
             lanes = [int(raw[3 * (15 - k):3 * (15 - k) + 3], 16) for k in range(16)]
             codes[cycle] = np.array([c - 4096 if c >= 2048 else c for c in lanes])
             valid[cycle] = int(fields[2], 16)
+            ovr[cycle] = int(fields[3], 16)
         elif fields[0] == "W":
             writes.append((cycle, int(fields[2], 16), int(fields[3], 16), int(fields[4], 16)))
         elif fields[0] == "R":
             resets.append(cycle)
-    return codes, valid, writes, resets
+    return codes, valid, ovr, writes, resets
 
 
 def read_ideal(path):
@@ -312,7 +321,7 @@ def target_metrics(run_dir, meta, obs):
     count = 16 * int(meta["metrics_beats"])
     lead = int(meta.get("lead", "0"))
     tones = [2.0 * np.pi * i / 25.0 for i in range(1, 11)]
-    codes, _, writes, resets = read_timeline(run_dir / "timeline.txt")
+    codes, _, _, writes, resets = read_timeline(run_dir / "timeline.txt")
     ideal = read_ideal(run_dir / "ideal.txt")
     reset_end = max(resets) + 1
 
@@ -406,12 +415,217 @@ def parameter_moves(trace, reference_cycle):
             len(writes) - index)
 
 
-def robustness(meta, obs, traces):
+def aligned_blocks(valid, ovr, writes, reset_end, first, last):
+    """Valid bit and over-range lanes of the aligned blocks of [first, last).
+
+    Lane k of the aligned block of cycle t comes from port cycle t - D_k, with
+    D_k from LANE_DELAY in force in cycle t. A block that takes a lane from
+    before the end of reset is invalid, and its over-range lanes count as zero.
+    """
+    first = max(first, reset_end)
+    delays = register_trace(writes, reset_end, last, REG_LANE_DELAY, 0)
+    blocks = {}
+    for t in range(first, last):
+        word = int(delays[t - reset_end])
+        good, mask = True, 0
+        for k in range(16):
+            source = t - ((word >> (2 * k)) & 3)
+            if source < reset_end or not valid.get(source, 0):
+                good = False
+            elif (ovr.get(source, 0) >> k) & 1:
+                mask |= 1 << k
+        blocks[t] = (good, mask if good else 0)
+    return blocks
+
+
+def overrange_rejections(blocks, reserved, writes, reset_end, first, last):
+    """Lanes of each block in [first, last) rejected for over-range.
+
+    Estimator specification, section 7.1: a slot is rejected when its own
+    lane, the lane before it (lane 15 of the previous aligned block for lane 0)
+    or its lane in any of the H valid blocks before it is over-range, with H
+    from GUARD_CTRL[3:0] in T0.
+    """
+    hold = register_trace(writes, reset_end, last + LAT_INGEST, REG_GUARD_CTRL,
+                          GUARD_CTRL_RESET)
+    rejected = {}
+    for b in range(first, last):
+        good, own = blocks.get(b, (False, 0))
+        mask = reserved.get(b, 0) if good else 0
+        depth = int(hold[b + LAT_INGEST - reset_end]) & 0xF
+        history = 0
+        for j in range(1, depth + 1):
+            history |= blocks.get(b - j, (False, 0))[1]
+        before = (own << 1) | (blocks.get(b - 1, (False, 0))[1] >> 15)
+        lanes = mask & (own | before | history)
+        if lanes:
+            rejected[b] = lanes
+    return rejected
+
+
+def flag_check(tuser, blocks, reserved, reject_blocks, first, last):
+    """Reconstructed, clipped and reject flags of every beat of the window.
+
+    Interface Specification, section 5.2: every over-range lane carries its
+    clipped flag, and a beat carries the reject flag exactly when a reserved
+    sample of its block was rejected. Returns a list of failure reasons.
+    """
+    failures = []
+    missing_beats = wrong_reserved = 0
+    clip_missing = clip_missing_beats = clip_extra = 0
+    reject_missing, reject_extra = [], []
+    for b in range(first, last):
+        good, ovr = blocks.get(b, (False, 0))
+        user = tuser.get(b)
+        if not good or user is None:
+            missing_beats += 1
+            continue
+        if user & 0xFFFF != reserved.get(b, 0):
+            wrong_reserved += 1
+        clipped = (user >> TUSER_CLIP) & 0xFFFF
+        lost = ovr & ~clipped
+        clip_missing += bin(lost).count("1")
+        clip_missing_beats += int(lost != 0)
+        clip_extra += bin(clipped & ~ovr).count("1")
+        flag = (user >> TUSER_REJECT) & 1
+        if b in reject_blocks and not flag:
+            reject_missing.append(b)
+        elif flag and b not in reject_blocks:
+            reject_extra.append(b)
+    print(f"target 3: {last - first} beats of the window: {clip_missing} over-range lanes "
+          f"without the clipped flag on {clip_missing_beats} beats, {clip_extra} clipped flags "
+          f"on lanes in range (saturation on the path), {len(reject_blocks)} beats that must "
+          f"carry the reject flag, {len(reject_missing)} without it, {len(reject_extra)} with it "
+          "and no rejected reserved sample")
+    if missing_beats:
+        failures.append(f"{missing_beats} blocks of the window without a valid beat")
+    if wrong_reserved:
+        failures.append(f"{wrong_reserved} beats whose reconstructed flags differ from the "
+                        "strobed lanes")
+    if clip_missing:
+        failures.append(f"clipped flag missing on {clip_missing} over-range lanes of "
+                        f"{clip_missing_beats} beats")
+    if reject_missing:
+        failures.append(f"reject flag missing on {len(reject_missing)} beats, first block "
+                        f"{reject_missing[0]}")
+    if reject_extra:
+        failures.append(f"reject flag on {len(reject_extra)} beats with no rejected reserved "
+                        f"sample, first block {reject_extra[0]}")
+    return failures
+
+
+def burst_report(begin, end, blocks, reserved, ovr_rejected, tuser, hold):
+    """Flags of one clipping burst over samples [begin, end). Returns failure reasons."""
+    first_block, last_block = begin // 16, (end - 1) // 16
+    over = in_range = flagged = 0
+    for n in range(begin, end):
+        b, k = divmod(n, 16)
+        if (blocks.get(b, (False, 0))[1] >> k) & 1:
+            over += 1
+            flagged += (tuser.get(b, 0) >> (TUSER_CLIP + k)) & 1
+        else:
+            in_range += 1
+    slots = near = carried = 0
+    for b in range(first_block, last_block + hold + 2):
+        slots += bin(reserved.get(b, 0)).count("1")
+        if b in ovr_rejected:
+            near += bin(ovr_rejected[b]).count("1")
+            carried += (tuser.get(b, 0) >> TUSER_REJECT) & 1
+    beats = sum(1 for b in ovr_rejected if first_block <= b <= last_block + hold + 1)
+    print(f"target 3: burst at block {first_block}: {last_block - first_block + 1} beats, "
+          f"{over} of {end - begin} samples over-range at the ADC and {flagged} of them with "
+          f"the clipped flag, {in_range} in range with no flag defined; {near} of {slots} "
+          f"reserved samples up to {hold + 1} blocks after it near over-range, on {beats} "
+          f"beats, {carried} of them with the reject flag")
+    if over == 0:
+        return [f"burst at block {first_block} put no sample over range"]
+    return []
+
+
+def replacement_report(meta, obs, trace, tuser, ovr_rejected):
+    """Share of replaced reserved samples and the fate of each one.
+
+    A replaced code is rejected, as an outlier or at qualification for
+    over-range, with the reject flag on its beat, or accepted with its error
+    at or below the relative outlier threshold in force outside acquisition.
+    Returns a list of failure reasons.
+    """
+    failures = []
+    start = trace["start"]
+    lead = int(meta.get("lead", "0"))
+    span_from, span_to, _ = meta["replacement"].split()
+    span_from, span_to, rate = int(span_from, 16), int(span_to, 16), REPLACED_SHARE
+    replaced, drawn = (int(value) for value in meta["replaced"].split())
+
+    # Share against the binomial spread of the reserved samples of the span
+    candidates = sum(1 for r in obs if r[2] == "I" for lane in range(16)
+                     if (r[3][0] >> lane) & 1 and span_from <= 16 * (r[0] + lead) + lane < span_to)
+    spoiled = sorted(meta["spoiled"])
+    inside = [n for n in spoiled if span_from <= n < span_to]
+    sigma = np.sqrt(candidates * rate * (1.0 - rate))
+    low = candidates * rate - SHARE_SIGMAS * sigma
+    high = candidates * rate + SHARE_SIGMAS * sigma
+    share = len(inside) / candidates if candidates else 0.0
+    print(f"target 3: {len(inside)} of {candidates} reserved samples of the span replaced "
+          f"({100 * share:.2f} %), expected {candidates * rate:.1f} within "
+          f"{SHARE_SIGMAS:.0f} sigma = {SHARE_SIGMAS * sigma:.1f} ({low:.1f} to {high:.1f}, "
+          f"{100 * low / max(candidates, 1):.2f} to {100 * high / max(candidates, 1):.2f} %)")
+    if drawn != candidates:
+        failures.append(f"testbench drew {drawn} reserved samples for replacement, the strobes "
+                        f"give {candidates}")
+    if replaced != len(spoiled) or len(inside) != len(spoiled):
+        failures.append(f"testbench replaced {replaced} samples, {len(spoiled)} recorded, "
+                        f"{len(inside)} inside the span")
+    if not low <= len(inside) <= high:
+        failures.append(f"{len(inside)} of {candidates} reserved samples replaced, outside "
+                        f"{low:.1f} to {high:.1f}")
+
+    # Fate of every replaced sample
+    tests = {(t0 + start, lane): (ae, limit, acq, outlier)
+             for _, t0, lane, ae, limit, acq, outlier in trace["tests"]}
+    outliers = qualified = unflagged = 0
+    accepted, unchecked, unused = [], [], []
+    for n in inside:
+        block, lane = divmod(n, 16)
+        result = tests.get((block + LAT_INGEST, lane))
+        flag = (tuser.get(block, 0) >> TUSER_REJECT) & 1
+        if result is not None:
+            ae, limit, acq, outlier = result
+            if outlier:
+                outliers += 1
+                unflagged += int(not flag)
+            elif acq or limit < 0 or ae > limit:
+                unchecked.append(n)
+            else:
+                accepted.append((ae, limit))
+        elif (ovr_rejected.get(block, 0) >> lane) & 1:
+            qualified += 1
+            unflagged += int(not flag)
+        else:
+            unused.append(n)
+    largest = max(accepted) if accepted else (0, 0)
+    ratio = max(ae / limit for ae, limit in accepted) if accepted else 0.0
+    print(f"target 3: replaced samples: {outliers} rejected as outliers, {qualified} rejected "
+          f"for over-range, {unflagged} of these without the reject flag; {len(accepted)} "
+          f"accepted inside the threshold in force (largest |e| {largest[0] * PARAM_LSB:.3e}, "
+          f"{largest[0] * PARAM_LSB * 2048:.2f} code LSB, against {largest[1] * PARAM_LSB:.3e}; "
+          f"largest |e| over its threshold {ratio:.2f}); {len(unchecked)} accepted in "
+          f"acquisition or above the threshold; {len(unused)} neither tested nor rejected")
+    if unflagged:
+        failures.append(f"{unflagged} rejected replaced samples without the reject flag")
+    if unchecked:
+        failures.append(f"{len(unchecked)} replaced samples accepted in acquisition or above the "
+                        f"relative threshold, first sample {unchecked[0]:x}")
+    return failures, unused
+
+
+def robustness(run_dir, meta, obs, traces):
     """Returns a list of failure reasons."""
     failures = []
     trace = traces[-1]
     start = trace["start"]
     latency = int(meta["latency"])
+    lead = int(meta.get("lead", "0"))
     first = int(meta["metrics_from"], 16)
     last = first + int(meta["metrics_beats"])
     tuser = {r[0] - latency: r[3][1] for r in obs if r[2] == "B"}
@@ -433,58 +647,46 @@ def robustness(meta, obs, traces):
     if worst > MOVE_LIMIT:
         failures.append(f"parameter move {worst:.3e} above {MOVE_LIMIT:.0e}")
 
-    # Replaced reserved samples against the residual test of the model
-    tests = {(t0 + start, lane): (ae, limit, acq, outlier)
-             for _, t0, lane, ae, limit, acq, outlier in trace["tests"]}
-    spoiled = sorted(meta["spoiled"])
-    tested = above = rejected = unflagged = 0
-    accepted_ae = []
-    for sample in spoiled:
-        block, lane = divmod(sample, 16)
-        result = tests.get((block + 2, lane))
-        if result is None:
-            continue
-        tested += 1
-        ae, limit, _, outlier = result
-        if outlier:
-            rejected += 1
-            if not (tuser.get(block, 0) >> TUSER_REJECT) & 1 and block in tuser:
-                unflagged += 1
-        else:
-            accepted_ae.append(ae * PARAM_LSB)
-        if 0 <= limit < ae:
-            above += 1
-    print(f"target 3: {len(spoiled)} reserved samples replaced, {tested} reached the residual "
-          f"test, {above} above the threshold in force, {rejected} rejected as outliers, "
-          f"{len(accepted_ae)} accepted (largest |e| "
-          f"{max(accepted_ae) if accepted_ae else 0.0:.3e}), {unflagged} rejected without "
-          "the reject flag on their beat")
+    # Aligned input, reserved lanes and the rejections the specification requires
+    _, valid, ovr, apb_writes, resets = read_timeline(run_dir / "timeline.txt")
+    reset_end = max(resets) + 1
+    strobes = {r[0]: r[3][0] for r in obs if r[2] == "I"}
+    blocks = aligned_blocks(valid, ovr, apb_writes, reset_end, first - 32, last)
+    reserved = {b: strobes.get(b - lead, 0) for b in blocks if blocks[b][0]}
+    ovr_rejected = overrange_rejections(blocks, reserved, apb_writes, reset_end, first, last)
+    outlier_blocks = {t0 + start - LAT_INGEST for _, t0, _, _, _, _, outlier in trace["tests"]
+                      if outlier}
+    reject_blocks = set(ovr_rejected) | {b for b in outlier_blocks if first <= b < last}
+    failures += flag_check(tuser, blocks, reserved, reject_blocks, first, last)
+
+    # Replaced reserved samples
+    unused = []
+    if "replacement" in meta and "replaced" in meta:
+        replacement_failures, unused = replacement_report(meta, obs, trace, tuser, ovr_rejected)
+        failures += replacement_failures
     clean = [entry for entry in trace["tests"] if entry[1] >= reference_cycle
-             and 16 * (entry[1] + start - 2) + entry[2] not in meta["spoiled"]]
+             and 16 * (entry[1] + start - LAT_INGEST) + entry[2] not in meta["spoiled"]]
     print(f"target 3: {sum(1 for entry in clean if entry[6])} of {len(clean)} clean reserved "
           "samples rejected as outliers")
-    if not spoiled:
-        failures.append("no reserved sample was replaced")
-    if rejected < above:
-        failures.append(f"{above - rejected} replaced samples above the threshold accepted")
-    if unflagged:
-        failures.append(f"{unflagged} outlier rejections without the reject flag")
+    if unused:
+        print(f"target 3: {len(unused)} replaced samples neither tested nor rejected (held, "
+              "busy or cancelled), for which the specification defines no flag")
 
     # Bursts and tone on the beats. Clipping also puts power out of band, so
     # the out-of-band flag is allowed over every event and its decay.
+    hold = int(register_trace(apb_writes, reset_end, last, REG_GUARD_CTRL,
+                              GUARD_CTRL_RESET)[-1]) & 0xF
     spans = [(int(begin, 16) // 16, (int(end, 16) - 1) // 16 + OOB_FALL_BLOCKS)
              for _, begin, end in meta["event"]]
     for kind, begin, end in meta["event"]:
-        begin, end = int(begin, 16) // 16, (int(end, 16) - 1) // 16
         if kind == "burst":
-            clipped = sum(1 for b in range(begin, end + 1)
-                          if (tuser.get(b, 0) >> TUSER_CLIP) & 0xFFFF)
-            flagged = sum(1 for b in range(begin, end + 20) if (tuser.get(b, 0) >> TUSER_REJECT) & 1)
-            print(f"target 3: burst at block {begin}: {clipped} of {end - begin + 1} beats with "
-                  f"clipped flags, {flagged} beats with the reject flag")
-            if clipped == 0 or flagged == 0:
-                failures.append(f"burst at block {begin} not flagged")
+            begin, end = int(begin, 16), int(end, 16)
+            if begin // 16 < first or (end - 1) // 16 + hold + 1 >= last:
+                failures.append(f"burst at sample {begin:x} not inside the window")
+                continue
+            failures += burst_report(begin, end, blocks, reserved, ovr_rejected, tuser, hold)
         elif kind == "tone":
+            begin, end = int(begin, 16) // 16, (int(end, 16) - 1) // 16
             inside = range(begin + OOB_RISE_BLOCKS, end + 1)
             missed = [b for b in inside if not (tuser.get(b, 0) >> TUSER_OOB) & 1]
             outside = [b for b in range(first, last) if (tuser.get(b, 0) >> TUSER_OOB) & 1
@@ -531,6 +733,12 @@ def required_measurements(meta):
                      if name == kind]
             if not spans or any(span != length for span in spans):
                 failures.append(f"{test} has no {kind} event of {length} samples")
+        for key in ("reference_state", "replacement", "replaced"):
+            if key not in meta:
+                failures.append(f"{test} has no {key} line in meta.txt")
+        if "replacement" in meta and float(meta["replacement"].split()[2]) != REPLACED_SHARE:
+            failures.append(f"{test} replaces at {meta['replacement'].split()[2]}, not "
+                            f"{REPLACED_SHARE}")
     return failures
 
 
@@ -562,7 +770,7 @@ def check(run_dir, python):
     if "metrics_from" in meta:
         failures += target_metrics(run_dir, meta, observed)
     if trace_path is not None:
-        failures += robustness(meta, observed, json.loads(trace_path.read_text()))
+        failures += robustness(run_dir, meta, observed, json.loads(trace_path.read_text()))
     return failures
 
 

@@ -35,18 +35,24 @@ are reported without failing it. The open items are listed in the table.
      - ``top.est_lms`` (``MU`` 0.2) leaves a beta error of 1.4e-6 after
        20,000 samples. The specification recommends ``MU`` 0.5 for LMS,
        which ``top.est_lms_mu05`` runs.
-   * - The target 3 check reads "every event is flagged" per burst and per
-       rejected code
-     - ``check.py`` requires every replaced reserved code whose error lies
-       above the outlier threshold in force to be rejected, and a replaced
-       code inside the threshold passes without a flag. A clipping burst
-       counts as flagged when any of its beats carries the clipped flag and
-       any carries the reject flag. The share of replaced reserved samples
-       (1 % in the requirements) is not checked, only that at least one was
-       replaced (the runs replace 86 to 107 of about 9,500). The SNDR outside
-       the events is compared with the double-precision model on the samples
-       of the same run, which is the criterion of target 1, not with the
-       figure that ``top.target1_accuracy`` measures.
+   * - The target 3 SNDR is compared with the model of the same run
+     - The SNDR outside the events is compared with the double-precision
+       model on the samples of the same run, which is the criterion of target
+       1, not with the figure that ``top.target1_accuracy`` measures.
+   * - A replaced reserved code inside the outlier threshold carries no flag
+     - The guard cannot tell a replaced code whose error lies within the
+       relative threshold (about 7.3e-4 to 9.3e-4, Merak-TIADC Estimator,
+       section 7.10) from a clean sample, so it is accepted without the
+       reject flag. ``check.py`` allows this only outside acquisition and at
+       or below the threshold in force, and counts such codes. None occurred
+       in the four seeds of ``top.target3_robustness*`` (86, 98, 102 and 87
+       replaced, all rejected).
+   * - A clipping burst has no flag of its own
+     - The specification flags the over-range lanes of a burst (clipped) and
+       the reserved samples near them (reject), not the burst itself. With
+       the ten-tone input at 0.95 of full scale scaled by three, 34 and 35 of
+       the 1,000 samples of the two bursts are over range, and the other
+       samples carry no flag.
    * - Target 3 parameter moves at ``MU`` 1.0 with thermal noise leave
        about 30% margin
      - With 0.14 LSB rms of noise the estimator's own jitter takes a

@@ -168,10 +168,42 @@ as well. Reserved samples that the testbench spoiled on purpose, and clipped
 ones, are left out of that estimate, as a perfect guard would. For target 3
 the converged value of each of the 48 parameters is its mean over the 1,024
 cycles before the events start, and the value in force in that last cycle and
-every later write must lie within 1e-3 of it. A missing file, an unparsed
-record or a crash of the checker fails the test, and so does a target run whose
-record lacks its target note, its measurement window or, for target 3, its
-events.
+every later write must lie within 1e-3 of it.
+
+The flags of every beat of the 4,096-beat window of target 3 are compared with
+rules taken from the timeline and the specification, not from the model. The
+reconstructed flags must equal the strobed lanes, and every lane that is
+over range at the ADC must carry its clipped flag (Interface Specification,
+section 5.2). A beat must carry the reject flag exactly when a reserved
+sample of its block is rejected. This is the case when the sample is near
+over-range by the rule of the Estimator specification, section 7.1 (its own
+lane, the lane before it, or its lane in any of the ``GUARD_CTRL[3:0]``
+blocks before it), or when the model's record of the residual test shows it
+rejected as an outlier. Each clipping burst must put at least one sample
+over range. The specification defines no flag for a burst sample that stays
+in range, so such samples are only counted. From eight blocks after the tone
+starts to its end every beat must carry the out-of-band flag, and no beat
+further than 80 blocks from an event may carry it.
+
+The testbench replaces reserved samples of the measurement window only, so
+every replaced sample has its beat and its residual test inside the run. The
+number replaced must lie within four binomial standard deviations of 1 % of
+the ``N`` reserved samples of that span, ``0.01*N +/- 4*sqrt(0.0099*N)``,
+which is 93.6 +/- 38.5 (0.59 % to 1.41 %) for the 9,362 reserved samples of
+a window at Msigma 7. The count of samples drawn by the testbench must equal
+``N`` as counted from ``cal_inject``. Every replaced sample must be rejected,
+as an outlier or for over-range, with the reject flag on its beat, or be
+accepted outside acquisition with its error at or below the outlier threshold
+in force, ``min(OUTLIER_CEIL, max(thr, OUTLIER_FLOOR))``, where it cannot be
+told from a clean sample. Such samples carry no flag, and they are counted
+and their largest error is printed. A replaced sample that is neither tested
+nor rejected (held, skipped as busy or cancelled) has no flag in the
+specification and is only counted.
+
+A missing file, an unparsed record or a crash of the checker fails the test,
+and so does a target run whose record lacks its target note, its measurement
+window or, for target 3, its events, its replacement span or its
+replacement counts.
 
 1.4 Record formats
 ------------------
@@ -625,22 +657,25 @@ figures that the tests measure.
        phi 2.5e-8
      - 1e-6
    * - ``target3_robustness`` (seed 1)
-     - largest move from the converged mean 5.81e-4; 90 of 90 replaced
-       samples rejected, 7 of 9,486 clean ones; SNDR outside the events
-       57.71 dB against 57.83 dB
-     - 1e-3, every event flagged, 1 dB
+     - largest move from the converged mean 5.81e-4; 86 of 9,362 reserved
+       samples replaced (0.92 %), all rejected with the reject flag; 7 of
+       9,490 clean ones rejected; every over-range lane of both bursts (34
+       and 35 of 1,000 samples) flagged clipped and the 17 and 17 reserved
+       samples near them flagged reject; SNDR outside the events 57.71 dB
+       against 57.83 dB
+     - 1e-3, 55.1 to 132.1 replaced, every event flagged, 1 dB
    * - ``target3_robustness_seed2``
-     - 6.76e-4; 98 of 98 replaced rejected, 7 of 9,478 clean; 57.77 dB
-       against 57.76 dB
-     - 1e-3, every event flagged, 1 dB
+     - 6.76e-4; 98 replaced (1.05 %), all rejected; 7 of 9,478 clean; bursts
+       as seed 1; 57.77 dB against 57.76 dB
+     - as above
    * - ``target3_robustness_seed3``
-     - 6.56e-4; 106 of 106 replaced rejected, 8 of 9,470 clean; 57.42 dB
-       against 57.79 dB
-     - 1e-3, every event flagged, 1 dB
+     - 6.56e-4; 102 replaced (1.09 %), all rejected; 8 of 9,474 clean;
+       57.42 dB against 57.79 dB
+     - as above
    * - ``target3_robustness_seed4``
-     - 6.91e-4; 89 of 89 replaced rejected, 2 of 9,487 clean; 57.70 dB
-       against 57.65 dB
-     - 1e-3, every event flagged, 1 dB
+     - 6.91e-4; 87 replaced (0.93 %), 86 as outliers and 1 for over-range in
+       a burst, all flagged; 2 of 9,490 clean; 57.71 dB against 57.65 dB
+     - as above
    * - ``target4_latency``
      - 1,620 beats at 107 cycles over 112 mode settings
      - fixed, at most 120
@@ -678,7 +713,9 @@ figures that the tests measure.
 The unit testbenches (``dv/unit``) and the model tests all passed in the same
 run. Code coverage is reported in the Merak-TIADC Code Coverage document.
 
-The table was first taken before the read data of the setup-phase cycle and
+The target 3 rows come from ``make test T='top.target3_robustness*'`` with
+the replacements limited to the measurement window and the flag checks of
+section 1.3, on unchanged RTL. The table was first taken before the read data of the setup-phase cycle and
 the reference configuration error were added. The ``.ci/run`` of commit
 ``0952f7e`` (RTL as at ``de623b8``, two cores, Merak-TIADC Build and Check
 Flow, section 10.4) ran every test with ``irq`` compared in every cycle and

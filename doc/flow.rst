@@ -968,8 +968,8 @@ copy of the tree at commit ``4942a30``, ``mk_ingest`` on a copy at commit
 ``5f61dff`` (after its codes were reset with their tag) and the other runs on
 a copy at commit ``157ea5c`` with the configs of this section,
 ``mk_bweq_lane`` on a copy at commit ``0d1668a`` with four threads, and
-``mk_regs`` and ``mk_cos_lookup`` on a copy at commit ``0952f7e`` with four
-threads, one after the other. The machine has
+``mk_regs``, ``mk_cos_lookup`` and ``mk_nlms_loop`` on a copy at commit
+``0952f7e`` with four threads, one after the other. The machine has
 8 cores and was shared with other builds at a load average of 11 to 27, and
 up to four runs went side by side with ``NUM_CORES=3`` (``mk_ogcorr`` and
 the first ``mk_ingest`` ran alone with eight threads). Slack is taken after routing,
@@ -1082,6 +1082,16 @@ synthesis to the final report. The table is the reStructuredText output of
      - 0
      - 30 min, 4.8 GB
      - met
+   * - ``mk_nlms_loop``
+     - ``mk_nlms``
+     - ``mk_nlms_loop``, 1 of 3, 8.5 % of 291,874 cells
+     - 24,780
+     - 28,029
+     - -261.2 ps
+     - +26.1 ps
+     - 0
+     - 41 min, 7.6 GB
+     - missed, setup at 70 output ports
 
 Every net of these runs is routed, and the SDC that the flow wrote at the end
 holds a minimum and a maximum delay on every port. The other two corner
@@ -1128,6 +1138,22 @@ iterations (5,039, 1,619, 1,594, 39 and 0 violations), against more than
 7,400 left after 80 minutes of the first iteration at the earlier floorplan.
 Setup slack at the fast corner and hold slack at the slow corner are
 +682.0 ps and +112.2 ps.
+
+``mk_nlms_loop`` is the first attempt at this module. Every net is routed
+with no violation left after four iterations (3,152, 233, 91 and 0), and hold
+is met at both corners (+26.1 ps at the fast corner, +44.6 ps at the slow
+corner, 506 hold buffers). Setup fails at the slow corner at 70 endpoints,
+all of them output ports (``m_alpha`` and the other new parameter values,
+worst -261.2 ps, total -12,422.9 ps). These outputs leave the update
+arithmetic and the clamp without a register, and the run times them against
+the output budget of 30 % of ``syn/constraint.sdc``, which is meant for a
+port between units. Inside ``mk_nlms`` they drive the parameter registers of
+the unit directly, and ``make synth-unit UNIT=mk_nlms`` meets that path
+with +155.0 ps (Merak-TIADC Estimator, section 11). Every register endpoint of the
+run meets setup, the worst at +90.0 ps, as a query of the routed database
+with the flow's parasitics found. A second attempt needs a budget for module
+outputs that reflects the enclosing unit, or the run of ``mk_nlms`` whole,
+and has not been made.
 
 ``mk_axis_out`` does not complete after two attempts. Its FIFO RAM takes the
 write data straight from the ports ``s_out_data`` and ``s_out_tag``, whose
@@ -1280,8 +1306,8 @@ could finish is not counted as an attempt.
        The first stopped in pin placement at 3,552 ports against 3,028 pin
        slots, and ``syn/pnr/mk_guard_wdog.mk`` now places the pins one track
        apart.
-   * - ``mk_nlms_loop``, ``mk_nlms_norm``, ``mk_gsi_pass1_slot2``
-     - 23,008, 39,367, 39,483
+   * - ``mk_nlms_norm``, ``mk_gsi_pass1_slot2``
+     - 39,367, 39,483
      - not started, because layouts run one at a time and these could not
        finish beside the runs above
    * - ``mk_guard_oob``

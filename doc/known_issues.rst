@@ -209,13 +209,24 @@ are reported without failing it. The open items are listed in the table.
        reference configuration error. ``mk_axis_out`` has no layout
        (item above). The second attempt of
        ``mk_guard_wdog`` was in detailed routing when these results were
-       taken. ``mk_nlms_loop``, ``mk_nlms_norm`` and ``mk_gsi_pass1_slot2``
+       taken. ``mk_nlms_loop`` missed setup at 70 output ports in its first
+       attempt (item below). ``mk_nlms_norm`` and ``mk_gsi_pass1_slot2``
        were not started. ``mk_guard_oob`` (45,109 cells), Pass 1 slot 0, one
        Pass 2 lane and aGSI at three slots are above 40,000 cells and were
        not run, although ``make pnr`` holds them. ``mk_pbank``, ``mk_guard``,
        ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no run
        as whole units, and their logic outside the laid-out modules has no
        layout (section 7.5).
+   * - ``mk_nlms_loop`` misses setup at its output ports
+     - The first layout attempt (``make pnr-unit RUN=mk_nlms_loop``) routed
+       every net with no violation and met hold, and failed setup at the
+       slow corner at 70 endpoints, all of them output ports, worst
+       -261.2 ps. The new parameter values leave the update arithmetic and
+       the clamp without a register and are timed against the 30 % output
+       budget of ``syn/constraint.sdc``, while inside ``mk_nlms`` they drive
+       the parameter registers directly. Every register endpoint of the run
+       meets setup (+90.0 ps worst). No second attempt has been made
+       (Merak-TIADC Build and Check Flow, section 7.4).
    * - Gate-level simulation covers part of the design
      - ``make gate`` matched the model exactly in ``top.smoke`` and
        ``top.mode_change`` with the ``mk_ingest``, ``mk_calsched``,

@@ -734,8 +734,9 @@ def groups(row, width, when_width):
              f"{row.when}[{index}]") for index in range(when_width)]
 
 
-def hierarchical(name):
-    return f"dut.{name} " if name.startswith("\\") else f"dut.{name}"
+def hierarchical(path):
+    """Reference of an instance path below dut; an escaped name ends at a space."""
+    return "dut." + ".".join(f"{name} " if name.startswith("\\") else name for name in path)
 
 
 def apb_include(declared):
@@ -951,9 +952,9 @@ def unit_include(unit, ports, rows, flops):
 
     lines.append(f"  localparam integer STATE_PROBES = {len(flops)};\n")
     lines.append("  task probe_state;\n    begin")
-    for name, pin in flops:
-        label = name.lstrip("\\").replace('"', "")
-        lines.append(f'      probe("{label}", ^{hierarchical(name)}.{pin});')
+    for path, pin in flops:
+        label = ".".join(name.lstrip("\\").strip() for name in path).replace('"', "")
+        lines.append(f'      probe("{label}", ^{hierarchical(path)}.{pin});')
     lines.append("    end\n  endtask")
     return "\n".join(lines) + "\n"
 
@@ -977,7 +978,7 @@ def reset_run(args, name, unit, netlist):
         ports = boundary.read_ports(netlist, unit)
     except SystemExit as error:
         return "FAIL", str(error), 0.0
-    flops = reset_flops(netlist.read_text(errors="replace"))
+    flops = reset_flops(netlist.read_text(errors="replace"), unit)
     (directory / "gate_unit.vh").write_text(unit_include(unit, ports, rows, flops))
     sources = cell_models(args) + [str(MACRO_MODEL), str(netlist), str(RESET_BENCH)]
     command_file = directory / "files.f"
@@ -1214,9 +1215,43 @@ PIN = re.compile(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)")
 OUTPUT_PINS = {"Y", "QN", "Q", "CON", "SN", "GCLK"}
 
 
-def parse_cells(text):
+MODULE_HEADER = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", re.M)
+
+
+def module_spans(text):
+    """{module: (start, end)} of every module of a netlist."""
+    spans = {}
+    for match in MODULE_HEADER.finditer(text):
+        end = text.find("\nendmodule", match.end())
+        if end < 0:
+            raise GateError(f"module {match.group(1)} has no endmodule")
+        spans[match.group(1)] = (match.start(), end)
+    return spans
+
+
+def instance_path(text, spans, module, top):
+    """Instance names from top down to the one instance of a module kept by synthesis."""
+    path = []
+    while module != top:
+        found = []
+        for parent, (start, end) in spans.items():
+            pattern = re.compile(rf"^\s*{re.escape(module)}\s+(\\\S+|[A-Za-z_]\w*)\s*\(", re.M)
+            found += [(parent, m.group(1)) for m in pattern.finditer(text, start, end)]
+        if len(found) != 1:
+            raise GateError(f"{len(found)} instances of module {module}")
+        module, instance = found[0]
+        path.insert(0, instance)
+    return path
+
+
+def parse_cells(text, start=0, end=None):
+    """Cells of the text, or of one module of it given its span.
+
+    Synthesis names nets per module, so a netlist with kept modules is read
+    one module at a time, or nets of different modules would be joined.
+    """
     cells = []
-    for match in INSTANCE.finditer(text):
+    for match in INSTANCE.finditer(text, start, len(text) if end is None else end):
         kind, name, body = match.groups()
         if kind in ("module", "input", "output", "wire", "assign"):
             continue
@@ -1251,29 +1286,38 @@ def reset_nets(cells):
     return active_high, inverted
 
 
-def reset_flops(text):
-    """Flops whose D pin is driven by a gate with a reset input, as (instance, output pin).
+def reset_flops(text, top):
+    """Flops whose D pin is driven by a gate with a reset input, as (instance path, output pin).
 
     Yosys also names flops after synchronous-reset cells where a data register
     loads a constant under some condition, so names are not used. A reset
-    that the mapping moved upstream of the gate in front of D is not found.
+    that the mapping moved upstream of the gate in front of D is not found,
+    and in a kept module only a net named rst_n is followed.
     """
-    cells = parse_cells(text)
-    driver = {}
-    for cell in cells:
-        for pin, net in cell["pins"].items():
-            if pin in OUTPUT_PINS:
-                driver[net] = cell
-    active_high, inverted = reset_nets(cells)
+    spans = module_spans(text)
+    if top not in spans:
+        raise GateError(f"no module {top} in the netlist")
     flops = []
-    for cell in cells:
-        if not cell["kind"].startswith("DFF"):
-            continue
-        gate = driver.get(cell["pins"].get("D"))
-        inputs = [n for p, n in gate["pins"].items() if p not in OUTPUT_PINS] if gate else []
-        if any(n in active_high or n in inverted for n in inputs):
-            output = "QN" if "QN" in cell["pins"] else "Q"
-            flops.append((cell["name"], output))
+    for module, (start, end) in spans.items():
+        cells = parse_cells(text, start, end)
+        driver = {}
+        for cell in cells:
+            for pin, net in cell["pins"].items():
+                if pin in OUTPUT_PINS:
+                    driver[net] = cell
+        active_high, inverted = reset_nets(cells)
+        found = []
+        for cell in cells:
+            if not cell["kind"].startswith("DFF"):
+                continue
+            gate = driver.get(cell["pins"].get("D"))
+            inputs = [n for p, n in gate["pins"].items() if p not in OUTPUT_PINS] if gate else []
+            if any(n in active_high or n in inverted for n in inputs):
+                output = "QN" if "QN" in cell["pins"] else "Q"
+                found.append((cell["name"], output))
+        if found:
+            path = instance_path(text, spans, module, top)
+            flops += [(tuple(path + [name]), output) for name, output in found]
     return flops
 
 
@@ -1282,15 +1326,26 @@ def flop_label(name):
     return re.sub(r"\$_\w+$", "", name.lstrip("\\").strip())
 
 
-def break_reset(netlist, port, scratch, flop_name=None):
+def break_reset(netlist, port, scratch, flop_name, top):
     """Copy netlist with the reset of one flop taken out.
 
-    The flop is the one named, or else one in the fan-in of port, nearest
-    first. The reset gate in front of the flop gets its reset input tied to
-    the inactive level. Returns a description of the edit.
+    The flop is the one named, or else one in the fan-in of port in the top
+    module, nearest first. The reset gate in front of the flop gets its reset
+    input tied to the inactive level. Returns a description of the edit.
     """
     text = netlist.read_text()
-    cells = parse_cells(text)
+    spans = module_spans(text)
+    module = top
+    if flop_name:
+        holders = [name for name, (start, end) in spans.items()
+                   if any(cell["kind"].startswith("DFF") and flop_label(cell["name"]) == flop_name
+                          for cell in parse_cells(text, start, end))]
+        if len(holders) > 1:
+            raise GateError(f"flop {flop_name} in {len(holders)} modules of {runner.rel(netlist)}")
+        module = holders[0] if holders else top
+    if module not in spans:
+        raise GateError(f"no module {module} in {runner.rel(netlist)}")
+    cells = parse_cells(text, *spans[module])
     driver = {}
     readers = {}
     for cell in cells:
@@ -1397,7 +1452,7 @@ def command_break(args):
                 shell = scratch.parent / "mk_gsi_stage_shell.v"
                 stage_shell(netlist, shell)
                 netlist = shell
-            taken, edit = break_reset(netlist, port, scratch, flop)
+            taken, edit = break_reset(netlist, port, scratch, flop, unit)
             print(f"{name}: scratch netlist {runner.rel(scratch)}, flop {taken}, {edit}",
                   flush=True)
             result, detail, seconds = reset_run(args, f"break_{name}", unit, scratch)

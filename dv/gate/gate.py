@@ -71,6 +71,10 @@ TIME = ["/usr/bin/time", "-f", "%e s %M KB"]
 # for seconds.
 GATE_CXX_FLAGS = ["-CFLAGS", "-O0"]
 
+# Instances of one cell module beyond which the Verilator copy of a netlist
+# takes a renamed copy of the cell. See spread_cells.
+CELL_GROUP = 500
+
 MODULE = re.compile(r"^\s*module\s+([A-Za-z_][\w$]*)", re.M)
 BIND = re.compile(r"^\s*bind\s+([A-Za-z_][\w$]*)", re.M)
 
@@ -237,6 +241,56 @@ def cell_models(args, verilator=False):
     if verilator and not args.pdk_flops:
         paths = [VERILATOR_FLOP_MODEL if path.name == SEQ_FILE else path for path in paths]
     return [str(p) for p in paths]
+
+
+def spread_cells(netlists, models, folder):
+    """Copies of the netlists in which no cell module has more than CELL_GROUP instances.
+
+    The inlining step of Verilator 5.052 counts the instances of a module
+    once for each of them, so its time grows with the square of the
+    instances of one cell (XNOR2x2 has 53,775 in mk_nlms, which stalled that
+    build in this step for more than 26 minutes). Instances past each
+    CELL_GROUP take a copy of the same cell model under a numbered name, so
+    the logic is the same. Returns the netlist copies and the file of model
+    copies, or the netlists as they are and None when no cell needs one.
+    """
+    sources = {}
+    for model in models:
+        text = Path(model).read_text(errors="replace")
+        for match in re.finditer(r"^module\s+(\w+)\b.*?^endmodule\b", text, re.S | re.M):
+            sources[match.group(1)] = match.group(0)
+    instance = re.compile(r"^(\s*)(\w+)(?=\s+(?:\\\S+|[A-Za-z_]\w*)\s*\()", re.M)
+    counts = {}
+    copies = set()
+
+    def rename(match):
+        cell = match.group(2)
+        if cell not in sources:
+            return match.group(0)
+        index = counts.get(cell, 0)
+        counts[cell] = index + 1
+        group = index // CELL_GROUP
+        if group == 0:
+            return match.group(0)
+        copies.add((cell, group))
+        return f"{match.group(1)}{cell}__copy{group}"
+
+    texts = [instance.sub(rename, Path(n).read_text(errors="replace")) for n in netlists]
+    if not copies:
+        return list(netlists), None
+    folder.mkdir(parents=True, exist_ok=True)
+    spread = []
+    for number, (netlist, text) in enumerate(zip(netlists, texts)):
+        target = folder / f"{number}_{Path(netlist).name}"
+        target.write_text(f"// {runner.rel(Path(netlist))} with numbered cell copies\n" + text)
+        spread.append(target)
+    lines = [f"// Numbered copies of {len(copies)} cell models for the netlists in {runner.rel(folder)}"]
+    for cell, group in sorted(copies):
+        body = re.sub(rf"^module\s+{cell}\b", f"module {cell}__copy{group}", sources[cell])
+        lines.append(f"`timescale 1ns / 10ps\n{body}\n")
+    model_file = folder / "cell_copies.v"
+    model_file.write_text("\n".join(lines))
+    return spread, model_file
 
 
 def write_list(path, entries, header):
@@ -409,8 +463,10 @@ def sim_build(args, name, netlists, tests, replacements=()):
     entries, gate_modules = swap_files(expand(TOP_FILES), netlists, keep_binds=True,
                                        replacements=replacements)
     entries = [e for e in entries if not e.startswith("dv/tb/tb_")]
-    entries += cell_models(args, verilator=True)
-    entries += [str(n) for n in list(replacements) + list(netlists)]
+    models = cell_models(args, verilator=True)
+    spread, copies = spread_cells(netlists, models, directory / "netlists")
+    entries += models + ([str(copies)] if copies else [])
+    entries += [str(n) for n in list(replacements) + spread]
     entries += ["dv/tb/tb_pkg.sv", "dv/tb/tb_top.sv"]
     file_list = directory / "files.f"
     write_list(file_list, entries, f"tb_top with netlists of {name}")

@@ -71,6 +71,10 @@ TIME = ["/usr/bin/time", "-f", "%e s %M KB"]
 # for seconds.
 GATE_CXX_FLAGS = ["-CFLAGS", "-O0"]
 
+# Instances of one cell module beyond which the Verilator copy of a netlist
+# takes a renamed copy of the cell. See spread_cells.
+CELL_GROUP = 500
+
 MODULE = re.compile(r"^\s*module\s+([A-Za-z_][\w$]*)", re.M)
 BIND = re.compile(r"^\s*bind\s+([A-Za-z_][\w$]*)", re.M)
 
@@ -237,6 +241,56 @@ def cell_models(args, verilator=False):
     if verilator and not args.pdk_flops:
         paths = [VERILATOR_FLOP_MODEL if path.name == SEQ_FILE else path for path in paths]
     return [str(p) for p in paths]
+
+
+def spread_cells(netlists, models, folder):
+    """Copies of the netlists in which no cell module has more than CELL_GROUP instances.
+
+    The inlining step of Verilator 5.052 counts the instances of a module
+    once for each of them, so its time grows with the square of the
+    instances of one cell (XNOR2x2 has 53,775 in mk_nlms, which stalled that
+    build in this step for more than 26 minutes). Instances past each
+    CELL_GROUP take a copy of the same cell model under a numbered name, so
+    the logic is the same. Returns the netlist copies and the file of model
+    copies, or the netlists as they are and None when no cell needs one.
+    """
+    sources = {}
+    for model in models:
+        text = Path(model).read_text(errors="replace")
+        for match in re.finditer(r"^module\s+(\w+)\b.*?^endmodule\b", text, re.S | re.M):
+            sources[match.group(1)] = match.group(0)
+    instance = re.compile(r"^(\s*)(\w+)(?=\s+(?:\\\S+|[A-Za-z_]\w*)\s*\()", re.M)
+    counts = {}
+    copies = set()
+
+    def rename(match):
+        cell = match.group(2)
+        if cell not in sources:
+            return match.group(0)
+        index = counts.get(cell, 0)
+        counts[cell] = index + 1
+        group = index // CELL_GROUP
+        if group == 0:
+            return match.group(0)
+        copies.add((cell, group))
+        return f"{match.group(1)}{cell}__copy{group}"
+
+    texts = [instance.sub(rename, Path(n).read_text(errors="replace")) for n in netlists]
+    if not copies:
+        return list(netlists), None
+    folder.mkdir(parents=True, exist_ok=True)
+    spread = []
+    for number, (netlist, text) in enumerate(zip(netlists, texts)):
+        target = folder / f"{number}_{Path(netlist).name}"
+        target.write_text(f"// {runner.rel(Path(netlist))} with numbered cell copies\n" + text)
+        spread.append(target)
+    lines = [f"// Numbered copies of {len(copies)} cell models for the netlists in {runner.rel(folder)}"]
+    for cell, group in sorted(copies):
+        body = re.sub(rf"^module\s+{cell}\b", f"module {cell}__copy{group}", sources[cell])
+        lines.append(f"`timescale 1ns / 10ps\n{body}\n")
+    model_file = folder / "cell_copies.v"
+    model_file.write_text("\n".join(lines))
+    return spread, model_file
 
 
 def write_list(path, entries, header):
@@ -409,8 +463,10 @@ def sim_build(args, name, netlists, tests, replacements=()):
     entries, gate_modules = swap_files(expand(TOP_FILES), netlists, keep_binds=True,
                                        replacements=replacements)
     entries = [e for e in entries if not e.startswith("dv/tb/tb_")]
-    entries += cell_models(args, verilator=True)
-    entries += [str(n) for n in list(replacements) + list(netlists)]
+    models = cell_models(args, verilator=True)
+    spread, copies = spread_cells(netlists, models, directory / "netlists")
+    entries += models + ([str(copies)] if copies else [])
+    entries += [str(n) for n in list(replacements) + spread]
     entries += ["dv/tb/tb_pkg.sv", "dv/tb/tb_top.sv"]
     file_list = directory / "files.f"
     write_list(file_list, entries, f"tb_top with netlists of {name}")
@@ -734,8 +790,9 @@ def groups(row, width, when_width):
              f"{row.when}[{index}]") for index in range(when_width)]
 
 
-def hierarchical(name):
-    return f"dut.{name} " if name.startswith("\\") else f"dut.{name}"
+def hierarchical(path):
+    """Reference of an instance path below dut; an escaped name ends at a space."""
+    return "dut." + ".".join(f"{name} " if name.startswith("\\") else name for name in path)
 
 
 def apb_include(declared):
@@ -951,9 +1008,9 @@ def unit_include(unit, ports, rows, flops):
 
     lines.append(f"  localparam integer STATE_PROBES = {len(flops)};\n")
     lines.append("  task probe_state;\n    begin")
-    for name, pin in flops:
-        label = name.lstrip("\\").replace('"', "")
-        lines.append(f'      probe("{label}", ^{hierarchical(name)}.{pin});')
+    for path, pin in flops:
+        label = ".".join(name.lstrip("\\").strip() for name in path).replace('"', "")
+        lines.append(f'      probe("{label}", ^{hierarchical(path)}.{pin});')
     lines.append("    end\n  endtask")
     return "\n".join(lines) + "\n"
 
@@ -977,7 +1034,7 @@ def reset_run(args, name, unit, netlist):
         ports = boundary.read_ports(netlist, unit)
     except SystemExit as error:
         return "FAIL", str(error), 0.0
-    flops = reset_flops(netlist.read_text(errors="replace"))
+    flops = reset_flops(netlist.read_text(errors="replace"), unit)
     (directory / "gate_unit.vh").write_text(unit_include(unit, ports, rows, flops))
     sources = cell_models(args) + [str(MACRO_MODEL), str(netlist), str(RESET_BENCH)]
     command_file = directory / "files.f"
@@ -1214,9 +1271,43 @@ PIN = re.compile(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)")
 OUTPUT_PINS = {"Y", "QN", "Q", "CON", "SN", "GCLK"}
 
 
-def parse_cells(text):
+MODULE_HEADER = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", re.M)
+
+
+def module_spans(text):
+    """{module: (start, end)} of every module of a netlist."""
+    spans = {}
+    for match in MODULE_HEADER.finditer(text):
+        end = text.find("\nendmodule", match.end())
+        if end < 0:
+            raise GateError(f"module {match.group(1)} has no endmodule")
+        spans[match.group(1)] = (match.start(), end)
+    return spans
+
+
+def instance_path(text, spans, module, top):
+    """Instance names from top down to the one instance of a module kept by synthesis."""
+    path = []
+    while module != top:
+        found = []
+        for parent, (start, end) in spans.items():
+            pattern = re.compile(rf"^\s*{re.escape(module)}\s+(\\\S+|[A-Za-z_]\w*)\s*\(", re.M)
+            found += [(parent, m.group(1)) for m in pattern.finditer(text, start, end)]
+        if len(found) != 1:
+            raise GateError(f"{len(found)} instances of module {module}")
+        module, instance = found[0]
+        path.insert(0, instance)
+    return path
+
+
+def parse_cells(text, start=0, end=None):
+    """Cells of the text, or of one module of it given its span.
+
+    Synthesis names nets per module, so a netlist with kept modules is read
+    one module at a time, or nets of different modules would be joined.
+    """
     cells = []
-    for match in INSTANCE.finditer(text):
+    for match in INSTANCE.finditer(text, start, len(text) if end is None else end):
         kind, name, body = match.groups()
         if kind in ("module", "input", "output", "wire", "assign"):
             continue
@@ -1277,30 +1368,39 @@ def front_gate(flop, driver, reset, readers=None):
     return None
 
 
-def reset_flops(text):
-    """Flops whose D pin is driven by a gate with a reset input, as (instance, output pin).
+def reset_flops(text, top):
+    """Flops whose D pin is driven by a gate with a reset input, as (instance path, output pin).
 
     Buffers between that gate and D are passed. Yosys also names flops after
     synchronous-reset cells where a data register loads a constant under some
     condition, so names are not used. A reset that the mapping moved upstream
-    of the gate in front of D is not found.
+    of the gate in front of D is not found, and in a kept module only a net
+    named rst_n is followed.
     """
-    cells = parse_cells(text)
-    driver = {}
-    for cell in cells:
-        for pin, net in cell["pins"].items():
-            if pin in OUTPUT_PINS:
-                driver[net] = cell
-    active_high, inverted = reset_nets(cells)
+    spans = module_spans(text)
+    if top not in spans:
+        raise GateError(f"no module {top} in the netlist")
     flops = []
-    for cell in cells:
-        if not cell["kind"].startswith("DFF"):
-            continue
-        gate = front_gate(cell, driver, active_high | inverted)
-        inputs = [n for p, n in gate["pins"].items() if p not in OUTPUT_PINS] if gate else []
-        if any(n in active_high or n in inverted for n in inputs):
-            output = "QN" if "QN" in cell["pins"] else "Q"
-            flops.append((cell["name"], output))
+    for module, (start, end) in spans.items():
+        cells = parse_cells(text, start, end)
+        driver = {}
+        for cell in cells:
+            for pin, net in cell["pins"].items():
+                if pin in OUTPUT_PINS:
+                    driver[net] = cell
+        active_high, inverted = reset_nets(cells)
+        found = []
+        for cell in cells:
+            if not cell["kind"].startswith("DFF"):
+                continue
+            gate = front_gate(cell, driver, active_high | inverted)
+            inputs = [n for p, n in gate["pins"].items() if p not in OUTPUT_PINS] if gate else []
+            if any(n in active_high or n in inverted for n in inputs):
+                output = "QN" if "QN" in cell["pins"] else "Q"
+                found.append((cell["name"], output))
+        if found:
+            path = instance_path(text, spans, module, top)
+            flops += [(tuple(path + [name]), output) for name, output in found]
     return flops
 
 
@@ -1309,15 +1409,26 @@ def flop_label(name):
     return re.sub(r"\$_\w+$", "", name.lstrip("\\").strip())
 
 
-def break_reset(netlist, port, scratch, flop_name=None):
+def break_reset(netlist, port, scratch, flop_name, top):
     """Copy netlist with the reset of one flop taken out.
 
-    The flop is the one named, or else one in the fan-in of port, nearest
-    first. The reset gate in front of the flop gets its reset input tied to
-    the inactive level. Returns a description of the edit.
+    The flop is the one named, or else one in the fan-in of port in the top
+    module, nearest first. The reset gate in front of the flop gets its reset
+    input tied to the inactive level. Returns a description of the edit.
     """
     text = netlist.read_text()
-    cells = parse_cells(text)
+    spans = module_spans(text)
+    module = top
+    if flop_name:
+        holders = [name for name, (start, end) in spans.items()
+                   if any(cell["kind"].startswith("DFF") and flop_label(cell["name"]) == flop_name
+                          for cell in parse_cells(text, start, end))]
+        if len(holders) > 1:
+            raise GateError(f"flop {flop_name} in {len(holders)} modules of {runner.rel(netlist)}")
+        module = holders[0] if holders else top
+    if module not in spans:
+        raise GateError(f"no module {module} in {runner.rel(netlist)}")
+    cells = parse_cells(text, *spans[module])
     driver = {}
     readers = {}
     for cell in cells:
@@ -1421,7 +1532,7 @@ def command_break(args):
                 shell = scratch.parent / "mk_gsi_stage_shell.v"
                 stage_shell(netlist, shell)
                 netlist = shell
-            taken, edit = break_reset(netlist, port, scratch, flop)
+            taken, edit = break_reset(netlist, port, scratch, flop, unit)
             print(f"{name}: scratch netlist {runner.rel(scratch)}, flop {taken}, {edit}",
                   flush=True)
             result, detail, seconds = reset_run(args, f"break_{name}", unit, scratch)

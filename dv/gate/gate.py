@@ -1251,6 +1251,25 @@ def reset_nets(cells):
     return active_high, inverted
 
 
+def data_gate(flop, driver, resets):
+    """First gate in front of the D pin of a flop that is not a repeater, and the nets to it.
+
+    The speed mapping puts buffers and inverters between a reset gate and
+    the flop, so they are passed. A repeater that reads a reset net is the
+    reset gate itself. The nets run from D to the output of the gate.
+    """
+    net = flop["pins"].get("D")
+    nets = [net]
+    gate = driver.get(net)
+    while (gate is not None and gate["kind"].startswith(("BUF", "INV"))
+           and set(gate["pins"]) == {"A", "Y"} and gate["pins"]["A"] not in resets
+           and gate["pins"]["A"] not in nets):
+        net = gate["pins"]["A"]
+        nets.append(net)
+        gate = driver.get(net)
+    return gate, nets
+
+
 def reset_flops(text):
     """Flops whose D pin is driven by a gate with a reset input, as (instance, output pin).
 
@@ -1265,13 +1284,14 @@ def reset_flops(text):
             if pin in OUTPUT_PINS:
                 driver[net] = cell
     active_high, inverted = reset_nets(cells)
+    resets = active_high | inverted
     flops = []
     for cell in cells:
         if not cell["kind"].startswith("DFF"):
             continue
-        gate = driver.get(cell["pins"].get("D"))
+        gate, _ = data_gate(cell, driver, resets)
         inputs = [n for p, n in gate["pins"].items() if p not in OUTPUT_PINS] if gate else []
-        if any(n in active_high or n in inverted for n in inputs):
+        if any(n in resets for n in inputs):
             output = "QN" if "QN" in cell["pins"] else "Q"
             flops.append((cell["name"], output))
     return flops
@@ -1343,11 +1363,12 @@ def break_reset(netlist, port, scratch, flop_name=None):
 
         order.sort(key=lambda flop: not in_loop(flop))
     for flop in order:
-        gate = driver.get(flop["pins"].get("D"))
+        gate, nets = data_gate(flop, driver, active_high | inverted)
         if gate is None or gate["kind"].startswith("DFF"):
             continue
-        output = next(n for p, n in gate["pins"].items() if p in OUTPUT_PINS)
-        if len(readers.get(output, [])) != 1:
+        # Every net from the gate to D feeds only this flop, so the edit takes
+        # out one reset.
+        if any(len(readers.get(net, [])) != 1 for net in nets):
             continue
         for pin, net in gate["pins"].items():
             if pin in OUTPUT_PINS:
@@ -1359,6 +1380,8 @@ def break_reset(netlist, port, scratch, flop_name=None):
                               text[start:end], count=1)
                 scratch.write_text(text[:start] + body + text[end:])
                 edit = f"{gate['kind']} {gate['name']} pin {pin} tied to {level}"
+                if len(nets) > 1:
+                    edit += f", {len(nets) - 1} buffer or inverter cells in front of D"
                 return flop_label(flop["name"]), edit
     where = flop_name if flop_name else f"the fan-in of {port}"
     raise GateError(f"no flop with a reset gate of its own in {where}")

@@ -1343,13 +1343,13 @@ def reset_nets(cells):
 
 
 def front_gate(flop, driver, reset, readers=None):
-    """Gate in front of the D pin of a flop, through any buffers between them.
+    """Gate in front of the D pin of a flop, through any repeaters between them.
 
-    The mapping puts a buffer between the reset gate and D where the gate
-    output has a high load, so buffers without a reset input are passed. With
-    readers given, every net on the way must feed the next cell alone, so that
-    an edit of the gate reaches this flop only. Returns None where no gate is
-    found.
+    The mapping puts buffers and inverters between the reset gate and D where
+    the gate output has a high load, so repeaters without a reset input are
+    passed. With readers given, every net on the way must feed the next cell
+    alone, so that an edit of the gate reaches this flop only. Returns None
+    where no gate is found.
     """
     net = flop["pins"].get("D")
     passed = set()
@@ -1361,7 +1361,7 @@ def front_gate(flop, driver, reset, readers=None):
         if readers is not None and len(readers.get(net, [])) != 1:
             return None
         inputs = [n for p, n in gate["pins"].items() if p not in OUTPUT_PINS]
-        buffer = gate["kind"].startswith("BUF") and len(gate["pins"]) == 2
+        buffer = gate["kind"].startswith(("BUF", "INV")) and len(gate["pins"]) == 2
         if not buffer or any(n in reset for n in inputs):
             return gate
         net = gate["pins"].get("A")
@@ -1371,9 +1371,9 @@ def front_gate(flop, driver, reset, readers=None):
 def reset_flops(text, top):
     """Flops whose D pin is driven by a gate with a reset input, as (instance path, output pin).
 
-    Buffers between that gate and D are passed. Yosys also names flops after
-    synchronous-reset cells where a data register loads a constant under some
-    condition, so names are not used. A reset that the mapping moved upstream
+    Buffers and inverters between that gate and D are passed. Yosys also names
+    flops after synchronous-reset cells where a data register loads a constant
+    under some condition, so names are not used. A reset that the mapping moved upstream
     of the gate in front of D is not found, and in a kept module only a net
     named rst_n is followed.
     """
@@ -1494,6 +1494,8 @@ def break_reset(netlist, port, scratch, flop_name, top):
                               text[start:end], count=1)
                 scratch.write_text(text[:start] + body + text[end:])
                 edit = f"{gate['kind']} {gate['name']} pin {pin} tied to {level}"
+                if len(nets) > 1:
+                    edit += f", {len(nets) - 1} buffer or inverter cells in front of D"
                 return flop_label(flop["name"]), edit
     where = flop_name if flop_name else f"the fan-in of {port}"
     raise GateError(f"no flop with a reset gate of its own in {where}")

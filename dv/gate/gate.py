@@ -1494,8 +1494,6 @@ def break_reset(netlist, port, scratch, flop_name, top):
                               text[start:end], count=1)
                 scratch.write_text(text[:start] + body + text[end:])
                 edit = f"{gate['kind']} {gate['name']} pin {pin} tied to {level}"
-                if len(nets) > 1:
-                    edit += f", {len(nets) - 1} buffer or inverter cells in front of D"
                 return flop_label(flop["name"]), edit
     where = flop_name if flop_name else f"the fan-in of {port}"
     raise GateError(f"no flop with a reset gate of its own in {where}")

@@ -706,12 +706,123 @@ The notes below go with the table.
 * The ``mk_calsched``, ``mk_ingest`` and ``mk_axis_out`` rows and the glue
   are from the RTL before the reference configuration error, and
   ``mk_axis_out`` also before its RAM write register. ``make synth-unit
-  UNIT=mk_axis_out`` on the present RTL is given in section 7.4. No figure of
-  the present ``mk_calsched``, ``mk_ingest`` or glue is given here, and
-  ``make synth`` has not been run again since commit ``aa03c9c``. The sources
+  UNIT=mk_axis_out`` on the present RTL is given in section 7.4. Every unit
+  of the present RTL is given in section 6.6, and ``make synth`` as a whole
+  has not been run again since commit ``aa03c9c``. The sources
   of ``mk_nlms``, ``mk_farrow_est``, ``mk_bweq``, ``mk_pbank``, ``mk_ogcorr``
   and the stage have not changed since that commit, apart from a constant of
   ``rtl/mk_defs.vh`` that only ``mk_regs`` reads.
+
+6.6 Units of the Present RTL
+----------------------------
+
+The table below gives ``make synth-unit UNIT=<unit> NUM_CORES=2`` for every
+unit and ``make synth-stage-netlist`` for the stage, each on a clone of commit
+``0952f7e`` (RTL as at ``de623b8``), on the machine of section 11.4. These
+are the netlists of the gate-level runs of that section, named by the digest
+of their sources. The stage was mapped without its timing steps, so its
+slack is that of section 6.5, whose stage sources differ from the present
+ones only in a constant of ``rtl/mk_defs.vh`` that the stage does not read,
+and the glue was mapped by ``make synth-glue-netlist`` without timing. The
+time is the wall clock of the whole target.
+
+.. list-table:: Synthesis per unit of the present RTL, clock 1875 ps
+   :header-rows: 1
+
+   * - Unit
+     - Digest
+     - Cells
+     - Setup slack, WC
+     - Hold slack, BC
+     - Time and peak memory
+   * - ``mk_nlms``
+     - ``b6991e44f0``
+     - 291,874
+     - +155.0 ps
+     - +36.7 ps
+     - 27 min, 1.1 GB
+   * - ``mk_bweq``
+     - ``6e56c4359e``
+     - 178,543
+     - +574.9 ps
+     - +36.7 ps
+     - 21 min 29 s, 0.9 GB
+   * - ``mk_farrow_est``
+     - ``fad4ba7928``
+     - 123,955
+     - +2.5 ps
+     - +36.7 ps
+     - 10 min 49 s, 0.6 GB
+   * - ``mk_pbank``
+     - ``a6847b85a1``
+     - 67,416
+     - +58.5 ps
+     - +36.7 ps
+     - 3 min 50 s, 0.4 GB
+   * - ``mk_guard``
+     - ``b8ac2f26bf``
+     - 65,271
+     - +92.2 ps
+     - +36.7 ps
+     - 4 min 38 s, 0.5 GB
+   * - ``mk_regs``
+     - ``46ca5c70a4``
+     - 29,496
+     - +716.5 ps
+     - +52.0 ps
+     - 89 s, 0.3 GB
+   * - ``mk_ogcorr``
+     - ``fec5e422c4``
+     - 29,157
+     - +333.8 ps
+     - +48.3 ps
+     - 165 s, 0.2 GB
+   * - ``mk_calsched``
+     - ``a717c0f965``
+     - 10,000
+     - +91.3 ps
+     - +1.4 ps
+     - 65 s, 0.2 GB
+   * - ``mk_axis_out``
+     - ``2772090bd9``
+     - 5,195
+     - +399.4 ps
+     - -1.4 ps (294 endpoints)
+     - 26 s, 0.2 GB
+   * - ``mk_ingest``
+     - ``e8b0749680``
+     - 4,678
+     - +1161.3 ps
+     - +36.7 ps
+     - 19 s, 0.2 GB
+   * - ``mk_gsi_stage``
+     - ``c36e7e5343``
+     - 1,983,885
+     - not timed
+     - not timed
+     - 14 min 5 s, 2.5 GB
+   * - glue of ``mk_top``
+     - ``859d3184d8``
+     - 0
+     - not timed
+     - not timed
+     - 40 s, 2.4 GB
+
+The notes below go with the table.
+
+* ``mk_calsched`` lost setup slack to the reference band check (+205.0 ps
+  before it), and its worst path runs from ``cfg_msigma[5]`` to
+  ``sched_data_reg[103]``.
+* Every hold failure of ``mk_axis_out`` is at a write pin of the
+  register-file macros (worst from ``write_beat_reg[293]``), because with
+  ideal clocks a flop that drives a macro pin directly is 1 to 2 ps short of
+  the 50 ps hold of the macro (section 7.4).
+* The stage netlist keeps aGSI (177,410 cells), Pass 1 slots 0, 1 and 2
+  (102,029, 102,119 and 75,793), one Pass 2 lane (94,155) and its own module
+  (20,054), as in section 6.5.
+* ``make synth-stage-sta``, ``make synth-stage-hold`` and ``make
+  synth-glue-sta`` were not run on the present RTL, so no path of the stage
+  or through the glue is timed on it.
 
 7. Layout
 =========
@@ -2031,8 +2142,9 @@ and writes, including unmapped addresses, with an unknown bus between
 transfers. The strobes stay low for the first 256 cycles, so that a sticky
 status bit left unknown is read before an event sets it.
 
-Before the first edge every reset flop (a flop whose D pin is driven by a
-gate with ``rst_n``, or a buffered or inverted copy, as an input) and at
+Before the first edge every reset flop (a flop whose D pin is driven, directly
+or through buffers and inverters, by a gate with ``rst_n``, or a buffered or
+inverted copy, as an input) and at
 least one checked output must be unknown, or the run fails, because a start
 that is not X proves nothing. Every reset flop must be known in the first
 cycle after reset. Later cycles do not check them, because some reset flops
@@ -2107,68 +2219,100 @@ removal is missed.
 11.4 Results
 ------------
 
-The runs of the present flow are listed first. Each netlist is named by the
-digest that the flow stores beside it in ``netlist_digest.txt``, and both
+The runs of the present flow are listed first. They were made on clones of
+commit ``0952f7e``, whose RTL is that of ``de623b8``, with the netlists of
+``make synth-unit`` (section 6.6) and ``make synth-glue-netlist``. Each
+netlist is named by the digest that the flow stores beside it in
+``netlist_digest.txt``, every digest equals that of the sources, and both
 tests ran with seed 1 (``make gate GATE_UNITS=<entry>``). The machine was
-shared with other top-level builds and layout runs at a load average of 40
-to 50, and its 24 GB were often used up.
+shared with a layout run and other gate-level builds at a load average of 6
+to 10, and the builds ran at most three at a time.
 
 .. list-table:: Gate-level runs of the present flow
    :header-rows: 1
 
-   * - Netlist
-     - Digest
+   * - Entry
+     - Netlist digests
      - Verilator build
      - ``top.smoke``
      - ``top.mode_change``
-   * - glue of ``mk_top``
-     - ``5100945df3``
-     - Verilator 660 s and 2.5 GB, C++ 546 s and 2.1 GB
+   * - ``glue+mk_ingest+mk_calsched+mk_axis_out``
+     - glue ``859d3184d8``, ``mk_ingest`` ``e8b0749680``, ``mk_calsched``
+       ``a717c0f965``, ``mk_axis_out`` ``2772090bd9``
+     - 19,889 cells, Verilator 185 s and 2.8 GB, C++ 128 s and 2.3 GB
      - exact match, 3,215 records
      - exact match, 3,110 records
+   * - ``mk_ogcorr+mk_regs``
+     - ``mk_ogcorr`` ``fec5e422c4``, ``mk_regs`` ``46ca5c70a4``
+     - 58,653 cells, Verilator 273 s and 3.3 GB, C++ 169 s and 2.7 GB
+     - exact match
+     - exact match
    * - ``mk_farrow_est``
-     - ``6c7a8acb35``
-     - stopped unfinished, still in Verilator after 20 min at 5.1 GB
-     - not run
-     - not run
-   * - ``mk_nlms``, ``mk_bweq``
-     - none
-     - not mapped, no time left for their synthesis
-     - not run
-     - not run
-   * - stage, aGSI and Pass 1 slots 0 and 1
-     - none
-     - not mapped, the stage synthesis (about 48 min and 6 GB) could not
-       finish in the time left
+     - ``fad4ba7928``
+     - Verilator 642 s and 5.1 GB, C++ 282 s and 2.8 GB
+     - exact match
+     - exact match
+   * - ``mk_nlms``
+     - ``b6991e44f0``
+     - Verilator 662 s and 8.7 GB, C++ 340 s and 3.8 GB
+     - exact match
+     - exact match
+   * - ``mk_bweq``
+     - ``6e56c4359e``
+     - Verilator 2,136 s and 6.3 GB, C++ 408 s and 3.1 GB
+     - exact match
+     - exact match
+   * - ``mk_guard``
+     - ``b8ac2f26bf``
+     - Verilator 283 s and 3.5 GB, C++ 148 s and 2.5 GB
+     - exact match
+     - exact match
+   * - ``mk_pbank``
+     - ``a6847b85a1``
+     - Verilator 367 s and 3.4 GB, C++ 245 s and 2.4 GB
+     - exact match
+     - exact match
+   * - ``stage.agsi`` (177,410 cells in ``u_stage_1.agsi_i``)
+     - stage ``c36e7e5343``
+     - Verilator 2,471 s and 6.6 GB, C++ 391 s and 2.9 GB
+     - exact match
+     - exact match
+   * - ``stage.pass1_0`` (102,029 cells in Pass 1 slot 0 of stage 1)
+     - stage ``c36e7e5343``
+     - Verilator 904 s and 5.0 GB, C++ 266 s and 2.7 GB
+     - exact match
+     - exact match
+   * - ``stage.pass1_1``, ``stage.pass1_2``, ``stage.pass2``, ``stage.top``
+     - stage ``c36e7e5343``
+     - not run, no time left after the builds above
      - not run
      - not run
 
 The notes below go with the table.
 
-* The glue run takes every unit in RTL. Its six stage instances carry
-  ``STAGE`` 1 to 6, and the beats of the 3, 5 and 2 iteration phases of
-  ``top.mode_change``, which differed with the glue netlist of the earlier
-  flow, now match.
-* Five earlier builds of the glue entry were ended by the kernel (signal 9)
-  after 336 to 1,554 s, each at 2.5 GB, when the available memory of the
-  machine fell below 0.5 GB.
-* ``make synth-unit UNIT=mk_farrow_est`` took 1 h 35 min of wall clock at 22 %
-  CPU and 0.6 GB under that load, against 30 min in section 6.5. Its
-  netlist has 123,955 cells, +2.5 ps of setup slack and +36.7 ps of hold
-  slack, as in section 6.5. Only one synthesis ran at a time.
-* ``make synth-glue-sta`` was not run, because it needs every unit netlist
-  and the stage netlist.
-* The ``mk_regs``, ``mk_axis_out``, ``mk_calsched``, ``mk_ingest``,
-  ``mk_guard`` and ``mk_top`` RTL changes after these runs, so no gate run
-  was made on those units. The digest check refuses their netlists, and the
-  glue netlist, until they are mapped again.
-* Every digest covers ``rtl/mk_defs.vh``, which gained the interrupt bit of
-  the reference configuration error after the netlists of the earlier flow
-  below and of the X-start results were mapped. The digest check therefore
-  refuses all of those netlists, the ``mk_ogcorr``, ``mk_pbank``,
-  ``mk_nlms``, ``mk_bweq`` and stage netlists included, until they are
-  mapped again, although the sources of these units have not changed
-  otherwise.
+* Each test compares every beat, strobe, DAC word and APB response with the
+  model, and ``irq`` in every cycle (1,632 and 1,600 cycles). ``irq`` is
+  never high in either test, so its high level is not simulated at gate
+  level.
+* ``top.smoke`` and ``top.mode_change`` run the timing model, and
+  ``top.smoke`` runs in manual mode, so the bandwidth table of ``mk_bweq``,
+  its window-invalid tag logic and the bandwidth path of ``mk_farrow_est`` are
+  not exercised by ``make gate``. ``top.bandwidth`` was therefore also run on
+  the built ``mk_farrow_est`` and ``mk_bweq`` models, and ``top.converge`` on
+  the ``mk_farrow_est`` model, each checked by ``dv/tb/check.py``, by a
+  script outside the make targets. All three matched the model exactly
+  (11,545 records for ``bandwidth``, 7,495 for ``converge``).
+* Verilator's inlining step takes a time that grows with the square of the
+  number of instances of one cell, and the first build of the ``mk_nlms``
+  netlist was stopped after 26 minutes in that step. ``make gate`` now gives
+  the simulator a copy of each netlist in which every further 500 instances
+  of a cell use a numbered copy of the same cell model (562 copies for
+  ``mk_nlms``). The logic, the models and the comparison are unchanged.
+* The build memory follows the rule of section 11.2 within 0.6 GB
+  (``mk_nlms`` 8.7 GB against 8.1 GB, ``mk_bweq`` 6.3 GB against 5.9 GB).
+* ``make synth-glue-netlist`` peaked at 2.4 GB in its first step, where slang
+  reads the whole file list.
+* ``make synth-glue-sta`` was not run.
 
 The table below holds the runs of an earlier flow. They were measured by
 ``make gate`` and ``make gate-reset`` on the netlists of one ``make synth``
@@ -2267,9 +2411,128 @@ The notes below go with the table.
   change of their sources makes the digest check refuse them until ``make
   synth-unit`` runs again.
 
-The X-start results below were measured by ``make gate-reset`` and ``make
-gate-reset-break`` on the netlists of ``make synth-unit`` for the RTL of
-commit ``0d1668a``. The ``mk_regs``, ``mk_axis_out``, ``mk_calsched``,
+The X-start results of the present flow below were measured by ``make
+gate-reset`` and ``make gate-reset-break`` on the netlists of section 6.6,
+with resets of one and four edges. During the runs the check was changed to
+pass buffers and inverters between a reset gate and the D pin of its flop,
+and to read a netlist one module at a time, because the present netlists put
+a buffer or an inverter there at some flops and ``mk_nlms`` keeps its loops
+as modules with reused net names. The reset flops of ``mk_ingest``,
+``mk_calsched``, ``mk_axis_out``, ``mk_ogcorr`` and ``mk_regs`` were counted
+by the final check. Those of the other units were counted before one of
+these changes, so the final check counts at least as many.
+
+.. list-table:: X-start check results of the present flow
+   :header-rows: 1
+
+   * - Netlist
+     - Reset flops
+     - Cycles
+     - Resets of one and four edges
+   * - ``mk_ingest``
+     - 158
+     - 1,024
+     - passed
+   * - ``mk_calsched``
+     - 272
+     - 1,024
+     - passed
+   * - ``mk_axis_out``
+     - 68
+     - 1,024
+     - passed
+   * - ``mk_ogcorr``
+     - 88
+     - 512
+     - passed
+   * - ``mk_regs``
+     - 1,409
+     - 2,048
+     - passed, 362 and 354 APB reads checked
+   * - ``mk_guard``
+     - 463
+     - 2,048
+     - passed
+   * - ``mk_pbank``
+     - 5,791
+     - 2,048
+     - passed, one edge and four edges in two runs
+   * - ``mk_farrow_est``
+     - 26
+     - 1,024
+     - passed
+   * - ``mk_bweq``
+     - 264
+     - 512
+     - passed
+   * - ``mk_nlms``
+     - 101
+     - 1,024
+     - failed with one edge, passed with four
+   * - stage, own module
+     - 1,223
+     - 512
+     - passed
+   * - glue of ``mk_top``
+     - no cells
+     - wiring only
+     - passed, 16,498 driven unit input bits and 88 top-level control bits
+       wired to checked outputs of the 16 instances
+
+With a reset of one edge, ``est_alpha``, ``est_beta``, ``est_phi`` and
+``inc_clamp`` of ``mk_nlms`` are first unknown in cycle 12 and
+``nl_test_error`` in cycle 17. The bench raises ``fe_slot_use`` in cycle 1,
+and the slot used then made its normalization read two cycles earlier, before
+the reset edge, with ``fe_read_lane`` still unknown, so its update writes
+unknown values into one sub-ADC's parameters. The RTL fails the same way in
+Icarus on the same bench, and with ``fe_slot_use`` held low through cycle 1
+it passes with both reset lengths. In ``mk_top`` the slot valids of
+``mk_farrow_est`` pass four reset stages and ``gd_slot_accept`` is low in
+cycle 0, so ``fe_slot_use`` cannot rise before cycle 5. The check keeps its
+stimulus, and the failure is listed in Merak-TIADC Known Issues. The glue
+check read the unit netlists of section 6.6 through ``GATE_NETLISTS``.
+
+The removals of the present flow gave the outcomes below.
+
+.. list-table:: Single-reset removals of the present flow
+   :header-rows: 1
+
+   * - Row
+     - Outcome
+   * - ``ingest_sticky``
+     - found, ``ovr_sticky`` unknown in cycle 0
+   * - ``axis_offer``
+     - found, ``m_axis_tvalid`` unknown in cycle 0
+   * - ``regs_irq_status``
+     - found, the read of ``IRQ_STATUS`` returned unknown bits
+   * - ``ogcorr_tag_valid``
+     - found, ``m_x_tag`` unknown in cycle 0
+   * - ``calsched_fill``
+     - missed, the bit cannot reach a port
+   * - ``calsched_dist``
+     - found, ``cal_inject`` unknown in cycle 1
+   * - ``farrow_pass_age``
+     - missed, the count cannot reach a port
+   * - ``bweq_window_valid``
+     - found, ``m_out_tag`` unknown in cycle 1 after a reset of one edge
+   * - ``nlms_busy``
+     - found with a reset of four edges, ``inc_busy_skip`` unknown in cycle
+       25 (one edge already fails without the removal)
+   * - ``stage_tag_valid``
+     - found, ``m_x_tag`` unknown in cycle 1 after a reset of one edge
+   * - ``guard_wdog_floor``
+     - found, ``guard_floor`` unknown in cycle 0 after a reset of one edge
+   * - ``pbank_issue``
+     - missed, the count cannot reach a port
+   * - ``pbank_pending``
+     - found, ``commit_pending`` unknown in cycle 0
+
+Of the 13 removals 10 were found, and the three missed are the bits listed in
+Merak-TIADC Known Issues that never reach a port.
+
+The earlier X-start results below were measured by ``make gate-reset`` and
+``make gate-reset-break`` on the netlists of ``make synth-unit`` for the RTL
+of commit ``0d1668a``. The ``mk_regs``, ``mk_axis_out``, ``mk_calsched``,
 ``mk_ingest`` and ``mk_guard`` RTL has changed since, so their figures hold
 for the RTL of that commit only. The machine
 was shared with layout runs, synthesis and top-level builds at a load
@@ -2341,13 +2604,13 @@ values as known in every cycle.
 The ``mk_farrow_est`` netlist is a read-only copy of the netlist of another
 synthesis run of the same RTL, taken because its stored digest equals the
 digest of the present sources. The ``mk_nlms`` and ``mk_bweq`` netlists of
-that run were not written in time, so these units were left out. The stage netlist takes
-41 minutes of synthesis on a quiet machine and was not made, so the stage's
+that run were not written in time, so these units were left out. At that
+commit the stage netlist was not made, so the stage's
 own module was not checked, and the glue check, which reads the netlists of
 every unit, was not run either.
 
-The removals of ``dv/gate/reset_breaks.txt`` gave the outcomes below. The
-first eight rows are the removals of the earlier check, of which that check
+The removals of ``dv/gate/reset_breaks.txt`` on the netlists of ``0d1668a``
+gave the outcomes below. The first eight rows are the removals of the earlier check, of which that check
 found two with 128 idle cycles.
 
 .. list-table:: Single-reset removals

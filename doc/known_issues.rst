@@ -146,20 +146,18 @@ are reported without failing it. The open items are listed in the table.
        ``syn/config.mk`` clears the flow's adder map, so no run maps the
        library's full-adder cell, and the ABC area script builds the adder
        trees from simple cells.
-   * - ``make synth`` has not run on the present RTL
+   * - ``make synth`` has not run on the present RTL as a whole
      - The synthesis table of the Merak-TIADC Build and Check Flow, section
-       6.5, comes from one ``make synth`` at commit ``aa03c9c``. Of the units
-       changed since, ``make synth-unit`` gives 29,496 cells, +716.5 ps of
-       setup and +52.0 ps of hold for ``mk_regs``, 65,271 cells, +92.2 ps
-       and +36.7 ps for ``mk_guard`` (section 6.5) and 5,195 cells, +399.4 ps
-       and -1.4 ps for ``mk_axis_out`` (section 7.4, hold at the macro write
-       pins with ideal clocks). No figure of the present ``mk_calsched``,
-       ``mk_ingest`` or glue is recorded, and ``make synth-glue-sta`` has not
-       run on the present netlists. Before the watchdog decision was taken
-       from one sum, ``mk_guard`` gave -46.4 ps of setup at the slow corner
-       on paths from ``cfg_wdog_mult``. The old and new ``mk_guard_wdog``
-       were proved equivalent with eqy at induction depth 5, by a check that
-       is not kept in the repository.
+       6.5, comes from one ``make synth`` at commit ``aa03c9c``. On the
+       present RTL every unit was mapped and timed at both corners by ``make
+       synth-unit`` and meets both, except the hold of ``mk_axis_out`` at its
+       macro write pins with ideal clocks (-1.4 ps), and the stage and glue
+       were mapped without timing (section 6.6). ``make synth-stage-sta`` and
+       ``make synth-glue-sta`` have not run on the present netlists. Before
+       the watchdog decision was taken from one sum, ``mk_guard`` gave
+       -46.4 ps of setup at the slow corner on paths from ``cfg_wdog_mult``.
+       The old and new ``mk_guard_wdog`` were proved equivalent with eqy at
+       induction depth 5, by a check that is not kept in the repository.
    * - Paths across unit boundaries are timed by budget only
      - ``make synth`` times every unit against the port delays of
        ``syn/constraint.sdc`` and the glue of ``mk_top`` register to
@@ -228,30 +226,34 @@ are reported without failing it. The open items are listed in the table.
        meets setup (+90.0 ps worst). No second attempt has been made
        (Merak-TIADC Build and Check Flow, section 7.4).
    * - Gate-level simulation covers part of the design
-     - ``make gate`` matched the model exactly in ``top.smoke`` and
-       ``top.mode_change`` with the ``mk_ingest``, ``mk_calsched``,
-       ``mk_ogcorr``, ``mk_regs``, ``mk_pbank`` and ``mk_guard`` netlists,
-       the stage's own module and its Pass 1 slot 2 and Pass 2 lane modules,
-       and in ``top.smoke`` with the ``mk_axis_out`` netlist, all from the
-       RTL of an earlier flow. Of the present flow only the glue netlist was
-       simulated, and it matched in both tests (Merak-TIADC Build and Check
-       Flow, section 11.4). The ``mk_farrow_est`` build was stopped
-       unfinished, and the ``mk_nlms`` and ``mk_bweq`` netlists, the aGSI
-       module and Pass 1 slots 0 and 1 were not mapped. The ``mk_regs``,
-       ``mk_axis_out``, ``mk_calsched``, ``mk_ingest``, ``mk_guard`` and
-       ``mk_top`` RTL has changed since these runs, and so has
-       ``rtl/mk_defs.vh``, which every netlist digest covers, so every
-       netlist of these runs must be mapped and simulated again.
-   * - The X-start check was not run on three netlists
-     - ``make gate-reset`` passed the ``mk_ingest``, ``mk_calsched``,
-       ``mk_axis_out``, ``mk_ogcorr``, ``mk_regs``, ``mk_pbank`` and
-       ``mk_farrow_est`` netlists of commit ``0d1668a`` with resets of one
-       and four edges, and ``mk_guard`` with a reset of one edge only. The
-       ``mk_nlms`` and ``mk_bweq`` netlists were not ready and the stage
-       netlist was not synthesized, so these units, the glue wiring check and
-       the removals ``nlms_busy``, ``bweq_window_valid`` and
-       ``stage_tag_valid`` were not run (Merak-TIADC Build and Check Flow,
-       section 11.4).
+     - On the netlists of the present RTL, ``make gate`` matched the model
+       exactly in ``top.smoke`` and ``top.mode_change`` with every unit
+       netlist, the glue, and the aGSI and Pass 1 slot 0 modules of the stage
+       (Merak-TIADC Build and Check Flow, section 11.4). The Pass 1 slot 1
+       and slot 2, Pass 2 lane and own modules of the present stage netlist
+       were not simulated. Slot 2, the Pass 2 lane and the own module matched
+       on the stage netlist of an earlier flow, whose stage sources differ
+       only in a constant of ``rtl/mk_defs.vh`` that the stage does not read,
+       and slot 1 has never been simulated at gate level.
+   * - ``make gate`` runs the timing model and never raises ``irq``
+     - ``top.smoke`` and ``top.mode_change`` run the timing model, and
+       ``top.smoke`` runs in manual mode, so the bandwidth table of
+       ``mk_bweq``, its window-invalid tag logic and the bandwidth path of
+       ``mk_farrow_est`` are not exercised by ``make gate``, and ``irq`` is
+       never high in either test. ``top.bandwidth`` matched on the
+       ``mk_farrow_est`` and ``mk_bweq`` netlists, and ``top.converge`` on
+       ``mk_farrow_est``, in runs made outside the make targets.
+   * - The X-start check of ``mk_nlms`` fails with a reset of one edge
+     - The bench raises ``fe_slot_use`` in the first cycle after a reset of
+       one edge, and the slot used then was read two cycles earlier with an
+       unknown lane, so ``est_alpha``, ``est_beta``, ``est_phi`` and
+       ``inc_clamp`` become unknown from cycle 12. The RTL fails the same way
+       on that bench. In ``mk_top``, ``fe_slot_use`` cannot rise before cycle
+       5, because the slot valids of ``mk_farrow_est`` pass four reset stages.
+       The check passes with a reset of four edges. The bench has no row form
+       for a valid that rises later than the second cycle after reset, so
+       ``make gate-reset`` fails on ``mk_nlms`` (Merak-TIADC Build and Check
+       Flow, section 11.4).
    * - Stages 2 to 6 run in RTL in every gate-level run
      - ``make synth`` maps the stage for ``STAGE`` 1 only, so ``make gate``
        places stage netlist parts in stage 1 and keeps the other five stages

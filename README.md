@@ -83,10 +83,7 @@ been made says so.
 | Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | CI at `0952f7e` |
 | CI time | inside two hours on two cores | 32 min on two cores, fresh clone, empty `HOME` | `.ci/run` (`make ci`) | `0952f7e`, Build and Check Flow, section 10.3 |
 | Synthesis, every unit and the stage, 1875 ps | full-size design synthesized and timed, failing paths fixed in the RTL | met in every unit, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 / +36.7 ps, 1 h 2 min and 6.2 GB peak | `make synth` | `aa03c9c`, Build and Check Flow, section 6.5 |
-| Synthesis, `mk_regs` | as above | 29,496 cells, +716.5 / +52.0 ps | `make synth-unit UNIT=mk_regs` | present RTL, Build and Check Flow, section 6.5 |
-| Synthesis, `mk_guard` | as above | 65,271 cells, +92.2 / +36.7 ps | `make synth-unit UNIT=mk_guard` | present RTL, Build and Check Flow, section 6.5 |
-| Synthesis, `mk_axis_out` | as above | 5,195 cells, +399.4 / -1.4 ps, hold missed at the macro write pins with ideal clocks | `make synth-unit UNIT=mk_axis_out` | present RTL, Build and Check Flow, section 7.4 |
-| Synthesis, `mk_calsched`, `mk_ingest`, glue | as above | no figure of the present RTL | `make synth-unit`, `make synth-glue` | not recorded |
+| Synthesis, every unit of the present RTL | as above | met at both corners in every unit but `mk_axis_out`, least setup slack +2.5 ps (`mk_farrow_est`); `mk_axis_out` -1.4 ps of hold at the macro write pins with ideal clocks; stage mapped, not timed | `make synth-unit UNIT=<unit>`, `make synth-stage-netlist` | `0952f7e`, Build and Check Flow, section 6.6 |
 | Layout, `mk_ingest` whole | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met, +958.1 / +27.6 ps, 0 DRC | `make pnr-unit RUN=mk_ingest` | `5f61dff`, before the reference configuration error |
 | Layout, `mk_ogcorr` whole | as above | met, +174.6 / +39.2 ps, 0 DRC | `make pnr-unit RUN=mk_ogcorr` | `4942a30` |
 | Layout, `mk_calsched` whole | as above | met, +163.7 / +2.2 ps, 0 DRC | `make pnr-unit RUN=mk_calsched` | `157ea5c`, before the reference configuration error |
@@ -101,18 +98,13 @@ been made says so.
 | Layout, `mk_nlms_loop` (1 of 3 in `mk_nlms`) | as above | not met in the first attempt, 0 DRC, hold +26.1 ps, setup -261.2 ps at 70 output ports timed at the unit-port budget, every register endpoint at +90.0 ps or more | `make pnr-unit RUN=mk_nlms_loop` | `0952f7e`, Build and Check Flow, section 7.4 |
 | Layout, `mk_nlms_norm`, `mk_gsi_pass1_slot2` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
 | Layout, `mk_guard_oob`, `mk_gsi_pass1`, `mk_gsi_pass2`, `mk_gsi_agsi` (above 40,000 cells) | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
-| Gate level, glue of `mk_top` | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact | `make gate GATE_UNITS=glue` | netlist `5100945df3`, before the last `mk_guard` change |
-| Gate level, `mk_ingest`, `mk_calsched`, `mk_ogcorr`, `mk_regs`, `mk_pbank`, `mk_guard` | as above | `top.smoke` and `top.mode_change` exact | `make gate` | earlier flow, Build and Check Flow, section 11.4 |
-| Gate level, `mk_axis_out` | as above | `top.smoke` exact | `make gate` | earlier flow, Build and Check Flow, section 11.4 |
-| Gate level, stage own module, Pass 1 slot 2, Pass 2 lane | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | earlier flow, Build and Check Flow, section 11.4 |
-| Gate level, `mk_farrow_est`, `mk_nlms`, `mk_bweq`, aGSI, Pass 1 slots 0 and 1 | as above | not run | `make gate` | Build and Check Flow, section 11.4 |
-| X-start, `mk_ingest`, `mk_calsched`, `mk_axis_out`, `mk_ogcorr`, `mk_regs`, `mk_pbank`, `mk_farrow_est` | started from X in Icarus, every control output known after reset | passed after resets of one and four edges | `make gate-reset` | `0d1668a` |
-| X-start, `mk_guard` | as above | passed after a reset of one edge | `make gate-reset GATE_RESET_CYCLES=1` | `0d1668a` |
-| X-start, `mk_nlms`, `mk_bweq`, stage, glue wiring | as above | not run | `make gate-reset` | Build and Check Flow, section 11.4 |
-| X-start, single-reset removals | (no requirement) | 7 of 10 found, the 3 missed cannot reach a port | `make gate-reset-break` | `0d1668a` |
+| Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue | `make gate` | `0952f7e`, Build and Check Flow, section 11.4 |
+| Gate level, stage aGSI and Pass 1 slot 0 | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, Build and Check Flow, section 11.4 |
+| Gate level, stage Pass 1 slots 1 and 2, Pass 2 lane, own module | as above | not run on the present netlist; slot 2, the lane and the own module exact on an earlier netlist of the same stage logic | `make gate GATE_UNITS=stage.<part>` | Build and Check Flow, section 11.4 |
+| X-start, every unit netlist, the stage's own module and the glue wiring | started from X in Icarus, every control output known after reset | passed after resets of one and four edges, except `mk_nlms`, which fails with one edge on a bench that raises its slot valid earlier than `mk_top` can | `make gate-reset` | `0952f7e`, Build and Check Flow, section 11.4 |
+| X-start, single-reset removals | (no requirement) | 10 of 13 found, the 3 missed cannot reach a port | `make gate-reset-break` | `0952f7e`, Build and Check Flow, section 11.4 |
 
-The netlists of every gate-level and X-start row above must be mapped and
-simulated again, because the RTL or `rtl/mk_defs.vh` has changed since. The
+The
 13 known failures are twelve estimator runs at Msigma 63 or with the
 bandwidth model and LMS at the step size of the method paper, which miss the
 target 2 figure. They and every other open item are listed in the

@@ -63,8 +63,9 @@ Each figure below was measured by the make target in its row, on the commit
 or run given beside it. The requirement column holds the customer's figure.
 The target and CI figures come from `.ci/run` at commit `0952f7e` on two
 cores, whose RTL, testbench, model and scripts are those of `de623b8`, at
-seed 1 (Merak-TIADC Build and Check Flow, section 10.3). Layout is at 1875 ps, with setup at the slow corner and hold at the
-fast corner after routing. Layout and gate-level results take one row for
+seed 1 (Merak-TIADC Build and Check Flow, section 10.3). Layout is at
+1875 ps, with setup at the slow corner and hold at the fast corner after
+routing. Layout and gate-level results take one row for
 each run, or for each group of runs in the same state, and a run that has not
 been made says so.
 
@@ -104,8 +105,7 @@ been made says so.
 | X-start, every unit netlist, the stage's own module and the glue wiring | started from X in Icarus, every control output known after reset | passed after resets of one and four edges, except `mk_nlms`, which fails with one edge on a bench that raises its slot valid earlier than `mk_top` can | `make gate-reset` | `0952f7e`, Build and Check Flow, section 11.4 |
 | X-start, single-reset removals | (no requirement) | 10 of 13 found, the 3 missed cannot reach a port | `make gate-reset-break` | `0952f7e`, Build and Check Flow, section 11.4 |
 
-The
-13 known failures are twelve estimator runs at Msigma 63 or with the
+The 13 known failures are twelve estimator runs at Msigma 63 or with the
 bandwidth model and LMS at the step size of the method paper, which miss the
 target 2 figure. They and every other open item are listed in the
 Merak-TIADC Known Issues (`doc/known_issues.rst`).

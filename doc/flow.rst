@@ -1788,6 +1788,16 @@ ran one after the other at these commits.
        1,226 s, and the run used 2,932 s of user and 209 s of system time
        with a peak of 3.3 GB in one process. The compiler cache started empty
        and served 461 of 694 compiles within the run
+   * - 2
+     - ``7fbdee1``
+     - 40 min (2,423 s)
+     - as the run above, beside a layout run of 15 GB and gate-level builds
+       on cores 2 to 7, with the reference-term test, the target 3 flag
+       checks and the wider register header test added since. Lint, test (82
+       runs, 13 known failures), elab, formal (8 runs), mutants (33 killed)
+       and coverage (100% of lines and branches, every test plan cover
+       point) passed. The top-level build took 1,503 s, and the run used
+       3,720 s of user and 240 s of system time
 
 The slang front end read ``mk_top.v`` alone in 417 s before the row tables of
 ``mk_gsi_tap_sum`` were built once per instance, and in 41 s after. ``make

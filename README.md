@@ -61,9 +61,10 @@ and the flow targets ASAP7 with the OpenROAD flow scripts.
 
 Each figure below was measured by the make target in its row, on the commit
 or run given beside it. The requirement column holds the customer's figure.
-The target and CI figures come from `.ci/run` at commit `0952f7e` on two
-cores, whose RTL, testbench, model and scripts are those of `de623b8`, at
-seed 1 (Merak-TIADC Build and Check Flow, section 10.3). Layout is at
+The target and CI figures come from `.ci/run` on two cores at seed 1, at
+commit `0952f7e`, whose RTL is that of `de623b8`, and again at `7fbdee1`,
+whose RTL is the same and whose checks are those of the present tree
+(Merak-TIADC Build and Check Flow, section 10.3). Layout is at
 1875 ps, with setup at the slow corner and hold at the fast corner after
 routing. Layout and gate-level results take one row for
 each run, or for each group of runs in the same state, and a run that has not
@@ -71,18 +72,18 @@ been made says so.
 
 | Item | Requirement | Measured | Make target | Run |
 |---|---|---|---|---|
-| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | 57.83 dB against 58.04 dB, worst spur -86.5 dBFS, with 0.14 LSB rms thermal noise | `make test T=top.target1_accuracy` | CI at `0952f7e`, Verification Plan, section 5 |
-| Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` | CI at `0952f7e`, Verification Plan, section 5 |
-| Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB of target 1 | four seeds with thermal noise, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected | `make test T='top.target3_robustness*'` | CI at `0952f7e`, Verification Plan, section 5 |
-| Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode | 107 cycles, 1,620 beats over 112 mode settings | `make test T=top.target4_latency` | CI at `0952f7e`, Verification Plan, section 5 |
-| Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every passing top-level test | `make test` | CI at `0952f7e` |
+| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | 57.83 dB against 58.04 dB, worst spur -86.5 dBFS, with 0.14 LSB rms thermal noise | `make test T=top.target1_accuracy` | CI at `7fbdee1`, Verification Plan, section 5 |
+| Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` | CI at `7fbdee1`, Verification Plan, section 5 |
+| Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB of target 1 | four seeds with thermal noise, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected | `make test T='top.target3_robustness*'` | CI at `7fbdee1`, Verification Plan, section 5 |
+| Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode | 107 cycles, 1,620 beats over 112 mode settings | `make test T=top.target4_latency` | CI at `7fbdee1`, Verification Plan, section 5 |
+| Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every passing top-level test | `make test` | CI at `7fbdee1` |
 | Block-parallel form | convergence shown against a double-precision model | two-pass aGSI-Q with the committed tables 60.9 dB against 61.1 dB for the sequential aGSI in the target 1 case, largest shortfall 0.4 dB over the study | `make study` | Convergence Study, section 9 |
-| Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | CI at `0952f7e` |
-| Lint, elaboration | Verilator `-Wall` and slang clean with every waiver reasoned, no latch, loop, undriven or multiply driven net | passed | `make lint`, `make elab` | CI at `0952f7e` |
-| Code coverage | 90 % of lines and branches, the test plan's cover points | 100 % of lines and branches | `make coverage` | CI at `0952f7e` |
-| Formal | proofs at small sizes where the block has ordering, ownership, loss or progress to show | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | CI at `0952f7e` |
-| Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | CI at `0952f7e` |
-| CI time | inside two hours on two cores | 32 min on two cores, fresh clone, empty `HOME` | `.ci/run` (`make ci`) | `0952f7e`, Build and Check Flow, section 10.3 |
+| Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | CI at `7fbdee1` |
+| Lint, elaboration | Verilator `-Wall` and slang clean with every waiver reasoned, no latch, loop, undriven or multiply driven net | passed | `make lint`, `make elab` | CI at `7fbdee1` |
+| Code coverage | 90 % of lines and branches, the test plan's cover points | 100 % of lines and branches | `make coverage` | CI at `7fbdee1` |
+| Formal | proofs at small sizes where the block has ordering, ownership, loss or progress to show | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | CI at `7fbdee1` |
+| Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | CI at `7fbdee1` |
+| CI time | inside two hours on two cores | 32 min at `0952f7e` and 40 min at `7fbdee1` on two cores, fresh clone, empty `HOME` | `.ci/run` (`make ci`) | Build and Check Flow, section 10.3 |
 | Synthesis, every unit and the stage, 1875 ps | full-size design synthesized and timed, failing paths fixed in the RTL | met in every unit, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 / +36.7 ps, 1 h 2 min and 6.2 GB peak | `make synth` | `aa03c9c`, Build and Check Flow, section 6.5 |
 | Synthesis, every unit of the present RTL | as above | met at both corners in every unit but `mk_axis_out`, least setup slack +2.5 ps (`mk_farrow_est`); `mk_axis_out` -1.4 ps of hold at the macro write pins with ideal clocks; stage mapped, not timed | `make synth-unit UNIT=<unit>`, `make synth-stage-netlist` | `0952f7e`, Build and Check Flow, section 6.6 |
 | Layout, `mk_ingest` whole | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met, +958.1 / +27.6 ps, 0 DRC | `make pnr-unit RUN=mk_ingest` | `5f61dff`, before the reference configuration error |

@@ -929,13 +929,13 @@ cells included, although only the runs of section 7.4 have been made.
    * - ``mk_nlms_loop``
      - ``mk_nlms``
      - ``mk_nlms_loop``, update loop of one slot, one of 3
-     - 23,008 on the estimator RTL before ``aa03c9c``
-     - not measured on the present RTL
+     - 24,780 (23,008 on the estimator RTL before ``aa03c9c``)
+     - 8.5 %
    * - ``mk_nlms_norm``
      - ``mk_nlms``
      - ``mk_nlms_norm``, normalization of one slot with its ``mk_recip``, one of 3
-     - 39,367 on the estimator RTL before ``aa03c9c``
-     - not measured on the present RTL
+     - 54,252 (39,367 on the estimator RTL before ``aa03c9c``)
+     - 18.6 %
    * - ``mk_gsi_pass1_slot2``
      - ``mk_gsi_stage``
      - ``mk_gsi_pass1``, Pass 1 slot 2 of stage 1 (``LOW_LANE`` 14, 104-sample window), one of 3
@@ -1079,8 +1079,8 @@ copy of the tree at commit ``4942a30``, ``mk_ingest`` on a copy at commit
 ``5f61dff`` (after its codes were reset with their tag) and the other runs on
 a copy at commit ``157ea5c`` with the configs of this section,
 ``mk_bweq_lane`` on a copy at commit ``0d1668a`` with four threads, and
-``mk_regs``, ``mk_cos_lookup`` and ``mk_nlms_loop`` on a copy at commit
-``0952f7e`` with four threads, one after the other. The machine has
+``mk_regs``, ``mk_cos_lookup``, ``mk_nlms_loop`` and ``mk_nlms_norm`` on a
+copy at commit ``0952f7e`` with four threads, one after the other. The machine has
 8 cores and was shared with other builds at a load average of 11 to 27, and
 up to four runs went side by side with ``NUM_CORES=3`` (``mk_ogcorr`` and
 the first ``mk_ingest`` ran alone with eight threads). Slack is taken after routing,
@@ -1203,6 +1203,16 @@ synthesis to the final report. The table is the reStructuredText output of
      - 0
      - 41 min, 7.6 GB
      - missed, setup at 70 output ports
+   * - ``mk_nlms_norm``
+     - ``mk_nlms``
+     - ``mk_nlms_norm`` with its ``mk_recip``, 1 of 3, 18.6 % of 291,874 cells
+     - 54,252
+     - 57,726
+     - +3.7 ps
+     - +24.9 ps
+     - 0
+     - 1 h 29 min, 15.3 GB
+     - met
 
 Every net of these runs is routed, and the SDC that the flow wrote at the end
 holds a minimum and a maximum delay on every port. The other two corner
@@ -1265,6 +1275,14 @@ run meets setup, the worst at +90.0 ps, as a query of the routed database
 with the flow's parasitics found. A second attempt needs a budget for module
 outputs that reflects the enclosing unit, or the run of ``mk_nlms`` whole,
 and has not been made.
+
+``mk_nlms_norm`` maps to 54,252 cells on the present RTL, against 39,367 on
+the estimator RTL of the earlier table of section 7.1, so it ran above the
+40,000 cells of a whole run as one module of its unit. The clock tree step
+repaired hold with 2,224 buffers. Detailed routing needed seven iterations
+(7,904, 671, 329, 6, 1, 1 and 0 violations) and peaked at 15.3 GB with four
+threads, beside the two-core CI run and gate-level builds. Setup slack at the
+fast corner and hold slack at the slow corner are +739.6 ps and +54.0 ps.
 
 ``mk_axis_out`` does not complete after two attempts. Its FIFO RAM takes the
 write data straight from the ports ``s_out_data`` and ``s_out_tag``, whose
@@ -1417,8 +1435,8 @@ could finish is not counted as an attempt.
        The first stopped in pin placement at 3,552 ports against 3,028 pin
        slots, and ``syn/pnr/mk_guard_wdog.mk`` now places the pins one track
        apart.
-   * - ``mk_nlms_norm``, ``mk_gsi_pass1_slot2``
-     - 39,367, 39,483
+   * - ``mk_gsi_pass1_slot2``
+     - 39,483
      - not started, because layouts run one at a time and these could not
        finish beside the runs above
    * - ``mk_guard_oob``

@@ -197,19 +197,20 @@ are reported without failing it. The open items are listed in the table.
        (``syn/pnr/mk_axis_out.mk``). The cause has not been found
        (Merak-TIADC Build and Check Flow, section 7.4).
    * - Layout covers part of the design
-     - Nine runs meet every layout check (Merak-TIADC Build and Check Flow,
+     - Ten runs meet every layout check (Merak-TIADC Build and Check Flow,
        section 7.4): ``mk_ingest``, ``mk_ogcorr``, ``mk_regs`` and
        ``mk_calsched`` whole, and ``mk_guard_resid``, ``mk_pbank_div``,
-       ``mk_cos_lookup``, ``mk_bweq_lane`` and ``mk_gsi_agsi`` at one slot
-       (8.9 % of ``mk_guard``, 9.0 % of ``mk_pbank``, 6.6 % of
-       ``mk_farrow_est``, 6.9 % of ``mk_bweq``, 0.6 % of the stage). The
+       ``mk_cos_lookup``, ``mk_nlms_norm``, ``mk_bweq_lane`` and
+       ``mk_gsi_agsi`` at one slot (8.9 % of ``mk_guard``, 9.0 % of
+       ``mk_pbank``, 6.6 % of ``mk_farrow_est``, 18.6 % of ``mk_nlms``,
+       6.9 % of ``mk_bweq``, 0.6 % of the stage). The
        ``mk_calsched`` and ``mk_ingest`` runs are of their RTL before the
        reference configuration error. ``mk_axis_out`` has no layout
        (item above). The second attempt of
        ``mk_guard_wdog`` was in detailed routing when these results were
        taken. ``mk_nlms_loop`` missed setup at 70 output ports in its first
-       attempt (item below). ``mk_nlms_norm`` and ``mk_gsi_pass1_slot2``
-       were not started. ``mk_guard_oob`` (45,109 cells), Pass 1 slot 0, one
+       attempt (item below). ``mk_gsi_pass1_slot2`` was not
+       started. ``mk_guard_oob`` (45,109 cells), Pass 1 slot 0, one
        Pass 2 lane and aGSI at three slots are above 40,000 cells and were
        not run, although ``make pnr`` holds them. ``mk_pbank``, ``mk_guard``,
        ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no run

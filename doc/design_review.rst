@@ -8,15 +8,15 @@ Merak-TIADC Design Review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it and who saw only the requirements and the plan. Each finding below
 is a concrete failing case worked through the plan. The plan was corrected
-before the specification was written. Findings R1 to R12 and the lesser
-observations R18 to R25 come from that review, and a later reading of the
-corrected plan added R13 to R17. The cascaded timing and bandwidth
-compensation, an extension of the plan for the later work of the
-requirements, was reviewed in the same way and gave C1 to C5. The cascade
-mode is not built, so no test or run covers those five findings, and each row
-names the test that would. A finding whose test does not pass, or whose run
-was not made, is also listed in Merak-TIADC Known Issues
-(``doc/known_issues.rst``).
+before the specification was written. Findings R1 to R12, the lesser
+observations R18 to R24 and the two-pass convergence finding R25 come from
+that review, and a later reading of the corrected plan added R13 to R17. The
+cascaded timing and bandwidth compensation, an extension of the plan for the
+later work of the requirements, was reviewed in the same way and gave C1 to
+C5. The cascade is later work and is not built in this release, so no test or
+run covers those five findings, and each row names the test or run that
+would. A finding whose test does not pass, or whose run was not made, is also
+listed in Merak-TIADC Known Issues (``doc/known_issues.rst``).
 
 2. Test Names
 =============
@@ -205,8 +205,8 @@ them.
      - ``x = y*g + o`` with the offset and the rounding constant merged into
        the partial products.
      - ``make synth`` (``mk_ogcorr`` step at the slow corner),
-       ``make pnr-unit RUN=mk_ogcorr`` (routed, setup and hold met at both
-       corners)
+       ``make pnr-unit RUN=mk_ogcorr`` (routed, setup met at the slow corner
+       and hold at the fast corner)
    * - R13
      - Subtracting the mean beta at commit leaves a gain mismatch, because
        gain is multiplicative. Even sub-ADCs at beta 0.10 and odd ones at 0
@@ -337,7 +337,7 @@ them.
        timing phi and the rms spread of the bandwidth phi is stated.
        Accuracy is measured against the joint double-precision solve, on a
        plant inside the envelope.
-     - None, because the cascade mode is not built. It needs a study of the
+     - Not built, because the cascade is later work. It needs a study of the
        cascade against the joint solve with the envelope curve in
        ``make study``, and a top-level cascade accuracy test against the
        joint double-precision solve.
@@ -349,7 +349,7 @@ them.
      - high
      - A second DAC word port, ``cal_dac_word2``, with the same lead and
        strobes, and a DAC and zone of its own outside the block.
-     - None, because the cascade mode is not built. It needs a top-level
+     - Not built, because the cascade is later work. It needs a top-level
        test that compares both DAC words with the model, run with a
        calibration path model of two DACs in two zones.
    * - C3
@@ -361,7 +361,7 @@ them.
      - Preconditioned update with the inverse mean Gram matrix of the
        programmed tones, formed by mk_farrow_est after its serial pass, and
        the identity in the single models.
-     - None, because the cascade mode is not built. It needs a cascade
+     - Not built, because the cascade is later work. It needs a cascade
        convergence run (32 seeds, 40,000 samples) and a unit test of the
        preconditioning matrix against the model.
    * - C4
@@ -374,7 +374,7 @@ them.
      - A rule on both phase steps for the programmed Msigma, checked by
        mk_calsched on every frequency or Msigma change. A breach is a
        reference configuration error (no update, status bit, interrupt).
-     - None, because the cascade mode is not built. It needs top-level tests
+     - Not built, because the cascade is later work. It needs top-level tests
        that break each rule once and check no update, the status bit and the
        interrupt, and then recover. The single-tone phase step rule of
        Merak-TIADC Estimator, section 10.1, is not checked either (known
@@ -386,7 +386,7 @@ them.
      - medium
      - The means of beta and the timing phi are removed, the mean bandwidth
        phi never, and the bandwidth phi is clamped like the timing phi.
-     - None, because the cascade mode is not built. It needs a bank unit
+     - Not built, because the cascade is later work. It needs a bank unit
        test and the bandwidth and cascade top-level tests with mean removal
        on. In the bandwidth model that is built, phi is not mean-removed
        (Merak-TIADC Parameter Bank, section 3.3), which ``mk_pbank`` checks

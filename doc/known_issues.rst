@@ -20,7 +20,7 @@ are reported without failing it. The open items are listed in the table.
      - It is the first item of the later work of the requirements. There is
        no cascade value of ``CTRL.MODEL``, no ``CTRL.SPLIT`` and no second
        calibration DAC word, so design review findings C1 to C5 have no test
-       or run (Merak-TIADC Design Review, section 2).
+       or run (Merak-TIADC Design Review, section 3).
    * - Estimator convergence at Msigma 63 and in the bandwidth model
      - Twelve ``top.est_*`` runs (the six ``est_m63_*`` runs and the six
        ``est_m9_band*`` and ``est_m11_band*`` runs) miss the target 2 figure
@@ -119,6 +119,12 @@ are reported without failing it. The open items are listed in the table.
      - Test and coverage share one build. The unit run logs of the plain and
        the instrumented builds were compared and are the same, but no
        top-level run was compared between them.
+   * - Continuous integration takes longer than the half hour it aims at
+     - ``.ci/run`` on a fresh clone took 32 min at ``0952f7e`` and 40 min at
+       ``7fbdee1`` on two cores, and 37 min at ``de623b8`` on eight cores, each
+       on a machine shared with other builds (Merak-TIADC Build and Check Flow,
+       section 10.3). The build of the top-level testbench takes most of it
+       (1,226 s and 1,503 s of the two-core runs).
    * - Verilator places no coverage point on a continuous assignment
      - Coverage of the datapath is judged by the exact model comparison.
    * - Formal proofs leave the arithmetic and ``mk_guard`` out

@@ -7,7 +7,8 @@ spectral parameter phi of every sub-ADC with an NLMS or LMS estimator through a
 Farrow filter, and corrects every sample with up to six pipelined block-parallel
 Gauss-Seidel iterations that also rebuild the reserved samples from the band
 limit. The RTL is Verilog-2005, the testbench SystemVerilog under Verilator,
-and the flow targets ASAP7 with the OpenROAD flow scripts.
+and the flow targets ASAP7 with the OpenROAD flow scripts. This is version
+1.0 of the block.
 
 ## Block diagram
 
@@ -83,7 +84,7 @@ been made says so.
 | Code coverage | 90 % of lines and branches, the test plan's cover points | 100 % of lines and branches | `make coverage` | CI at `7fbdee1` |
 | Formal | proofs at small sizes where the block has ordering, ownership, loss or progress to show | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | CI at `7fbdee1` |
 | Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | CI at `7fbdee1` |
-| CI time | inside two hours on two cores | 32 min at `0952f7e` and 40 min at `7fbdee1` on two cores, fresh clone, empty `HOME` | `.ci/run` (`make ci`) | Build and Check Flow, section 10.3 |
+| CI time | aims at half an hour | 32 min at `0952f7e` and 40 min at `7fbdee1` on two cores, fresh clone, empty `HOME`, above the aim (known issue) | `.ci/run` (`make ci`) | Build and Check Flow, section 10.3 |
 | Synthesis, every unit and the stage, 1875 ps | full-size design synthesized and timed, failing paths fixed in the RTL | met in every unit, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 / +36.7 ps, 1 h 2 min and 6.2 GB peak | `make synth` | `aa03c9c`, Build and Check Flow, section 6.5 |
 | Synthesis, every unit of the present RTL | as above | met at both corners in every unit but `mk_axis_out`, least setup slack +2.5 ps (`mk_farrow_est`); `mk_axis_out` -1.4 ps of hold at the macro write pins with ideal clocks; stage mapped, not timed | `make synth-unit UNIT=<unit>`, `make synth-stage-netlist` | `0952f7e`, Build and Check Flow, section 6.6 |
 | Layout, `mk_ingest` whole | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met, +958.1 / +27.6 ps, 0 DRC | `make pnr-unit RUN=mk_ingest` | `5f61dff`, before the reference configuration error |
@@ -118,8 +119,8 @@ Merak-TIADC Known Issues (`doc/known_issues.rst`).
 `.ci/run`). It creates a Python environment in `build/venv` and runs lint,
 the coefficient check, the model tests, every unit testbench, the top-level
 tests with their comparison against the bit-accurate model, the elaboration
-checks, the formal proofs, the mutants and coverage. `make help` lists every
-target, and the Merak-TIADC Build and Check Flow (`doc/flow.rst`)
+checks, the formal proofs, the mutants and coverage. `make help` lists the
+targets, and the Merak-TIADC Build and Check Flow (`doc/flow.rst`)
 describes them.
 
 `make synth` synthesizes each unit of `mk_top` once at full size, and the
@@ -163,7 +164,7 @@ Unit Contract, the Estimator and the Parameter Bank documents in `doc/`.
 | `dv/sva/`, `dv/formal/` | bound assertion checkers, SymbiYosys proofs |
 | `dv/sim_models/` | simulation models of the ASAP7 register-file macros |
 | `dv/model/` | double-precision and bit-accurate NumPy models |
-| `dv/mutants/` | mutant table, fault operators and equivalence checks |
+| `dv/mutants/` | mutant table and fault operators |
 | `dv/gate/` | gate-level simulation and X-start reset check |
 | `doc/` | specification and reports (reStructuredText) |
 | `syn/` | OpenROAD flow configuration, constraints and timing scripts |

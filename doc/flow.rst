@@ -42,6 +42,15 @@ that needs it.
    * - Icarus Verilog
      - 13.0
      - gate-reset, gate-reset-break
+   * - SymbiYosys, Yices
+     - 0.68, 2.7.0
+     - formal
+   * - EQY
+     - 3bee46b
+     - mutants (equivalence proof of a row that names one)
+   * - ccache
+     - 4.11.2
+     - test, mutants, gate, when it is on the path (section 9.1)
 
 2. Targets
 ==========
@@ -441,8 +450,8 @@ A unit or stage netlist is mapped again only when the digest of its inputs
 changes. The digest covers the sources of the file list, every ``rtl/*.vh``,
 the config, the clock period line of the SDC, the flow variables of the run
 and, for the stage, ``syn/stage/hierarchy.tcl``. The glue digest covers every
-source of ``rtl/mk_top.f`` and ``syn/glue/parameters.tcl``, because the glue
-netlist takes the ports and parameters of the units. The flow's own rule, which
+source of ``rtl/mk_top.f`` and ``syn/glue/parameters.tcl`` as well, because the
+glue netlist takes the ports and parameters of the units. The flow's own rule, which
 maps again after any newer file time, is not used, so a source or SDC that was
 touched but not changed leaves the netlist in place. The digest, the commit,
 the number of changed files and the time are kept in ``rtl_state.txt`` next to

@@ -305,7 +305,7 @@ elab:
 # -----------------------------------------------------------------------------
 ORFS = env -u MAKEFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 
-# A full stage keeps one Pass 1 slot, one Pass 2 lane and the aGSI unit as
+# A full stage keeps every Pass 1 slot, every Pass 2 lane and the aGSI unit as
 # modules, flattens everything inside them and maps each distinct module once
 # with the ABC area script (syn/stage/hierarchy.tcl). Flat mapping with the
 # speed script did not finish within an hour.

@@ -252,9 +252,12 @@ runs (section 4.1). Each run is made from the repository root with ``+verilator+
 make command line, or the test line's own seed plusarg) and
 ``+build_dir=<unit build folder>``, which is where ``gen.py`` writes. A run
 passes only if the simulator exits 0, its log has a line containing
-``TEST PASSED`` and no line contains ``TEST FAILED`` or ``%Error``. A build
-error fails every run of its testbench. In ``make test`` a build is stopped
-after 3600 s and a run after 900 s, and either then fails.
+``TEST PASSED`` and no line contains ``TEST FAILED`` or ``%Error``. A
+top-level run that passes is then compared with the bit-accurate model by
+``dv/tb/check.py`` and fails unless it prints ``TEST PASSED``. A failing run
+is not compared. A build error fails every run of its testbench. In ``make
+test`` a build is stopped after 3600 s and a run after 900 s, and either then
+fails.
 
 Known failures are listed in ``dv/known_failures.txt``, one
 ``<test name> <reason>`` a line. They still run. A listed test that fails is

@@ -637,9 +637,11 @@ not reached.
 ==========
 
 The results below come from ``make test`` on seed 1, with ``check.py``
-comparing every top-level run with the bit-accurate model. Every top-level
-run, the failing ones included, matched the model exactly. The failing runs
-are the known failures of ``dv/known_failures.txt``. The table gives the
+comparing every passing top-level run with the bit-accurate model. Every
+top-level run, the failing ones included, matched the model exactly. The
+failing runs are the known failures of ``dv/known_failures.txt``, which
+``make test`` does not compare, so ``check.py`` was run on their outputs
+separately. The table gives the
 figures that the tests measure.
 
 .. list-table:: Measured results (make test, seed 1)

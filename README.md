@@ -78,7 +78,7 @@ been made says so.
 | Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB of target 1 | four seeds with thermal noise, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected | `make test T='top.target3_robustness*'` | CI at `7fbdee1`, Verification Plan, section 5 |
 | Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode | 107 cycles, 1,620 beats over 112 mode settings | `make test T=top.target4_latency` | CI at `7fbdee1`, Verification Plan, section 5 |
 | Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every passing top-level test | `make test` | CI at `7fbdee1` |
-| Block-parallel form | convergence shown against a double-precision model | two-pass aGSI-Q with the committed tables 60.9 dB against 61.1 dB for the sequential aGSI in the target 1 case, largest shortfall 0.4 dB over the study | `make study` | Convergence Study, section 9 |
+| Block-parallel form | convergence shown against a double-precision model | two-pass aGSI-Q with the committed tables 60.9 dB against 61.1 dB for the sequential aGSI in the target 1 case, largest shortfall 0.4 dB over the study | `make study` | `d666040`, Convergence Study, section 9 |
 | Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | CI at `7fbdee1` |
 | Lint, elaboration | Verilator `-Wall` and slang clean with every waiver reasoned, no latch, loop, undriven or multiply driven net | passed | `make lint`, `make elab` | CI at `7fbdee1` |
 | Code coverage | 90 % of lines and branches, the test plan's cover points | 100 % of lines and branches | `make coverage` | CI at `7fbdee1` |

@@ -4,6 +4,7 @@
 
 import numpy as np
 
+from .fixed_regs import REG_LIVE_BASE
 from .fixed_signal import LANES
 
 
@@ -40,6 +41,17 @@ class Timeline:
     def read(self, addr):
         self.claim()
         self.apb[self.cycle] = f"Q {self.cycle:x} {addr:03x}"
+
+    def read_idle(self, addresses):
+        """Read each address in a port cycle of its own, block valid low."""
+        for addr in addresses:
+            self.read(addr)
+            self.port(valid=0)
+
+    def read_live_state(self):
+        """Read alpha, beta and phi of every sub-ADC, in that order."""
+        self.read_idle(REG_LIVE_BASE + 16 * k + 4 * word
+                       for k in range(LANES) for word in range(3))
 
     def claim(self):
         if self.cycle in self.apb:

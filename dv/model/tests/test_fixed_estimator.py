@@ -98,13 +98,8 @@ class CalibrationRun:
             ovr = 0x0010 if block in ovr_set else 0
             timeline.port(codes=self.codes[block], ovr=ovr)
         self.read_cycle = timeline.cycle - timeline.start
-        for k in range(16):
-            for word in range(3):
-                timeline.read(0x200 + 16 * k + 4 * word)
-                timeline.port(valid=0)
-        for addr in COUNTERS.values():
-            timeline.read(addr)
-            timeline.port(valid=0)
+        timeline.read_live_state()
+        timeline.read_idle(COUNTERS.values())
         self.lines = replay(timeline.text())
         reads = [signed32(int(line.split()[3], 16)) for line in self.lines if line[0] == "Q"]
         self.state = np.array(reads[:48]).reshape(16, 3) / 2 ** 22

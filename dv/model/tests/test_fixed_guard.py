@@ -128,16 +128,9 @@ class GuardRun:
             elif block - 1 in probes:
                 timeline.read(probes[block - 1])
             timeline.port(codes=codes[block], valid=0 if block in gap_set else 1)
-        for k in range(16):
-            for word in range(3):
-                timeline.read(0x200 + 16 * k + 4 * word)
-                timeline.port(valid=0)
-        for addr in COUNTERS.values():
-            timeline.read(addr)
-            timeline.port(valid=0)
-        for addr in (REG_STATUS, REG_IRQ_STATUS):
-            timeline.read(addr)
-            timeline.port(valid=0)
+        timeline.read_live_state()
+        timeline.read_idle(COUNTERS.values())
+        timeline.read_idle((REG_STATUS, REG_IRQ_STATUS))
 
         ((start, stim, _),) = segments(parse(timeline.text()))
         self.start = start

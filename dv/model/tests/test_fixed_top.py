@@ -580,10 +580,8 @@ def test_manual_commit_loads_live_state_and_derived_terms():
     timeline.port(valid=0)
     idle(timeline, 64, valid=0)
     for k in (0, 5):
-        for addr in (0x200 + 16 * k + 4, 0x400 + 16 * k + 8, 0x400 + 16 * k + 12,
-                     0x500 + 16 * k + 4):
-            timeline.read(addr)
-            timeline.port(valid=0)
+        timeline.read_idle((0x200 + 16 * k + 4, 0x400 + 16 * k + 8, 0x400 + 16 * k + 12,
+                            0x500 + 16 * k + 4))
     observed = Observed(timeline)
     values = [observed.reads[c][0] for c in sorted(observed.reads)]
 
@@ -790,9 +788,7 @@ def test_off_mode_commit_loads_estimator_and_clamps():
         timeline.port(valid=0)
     timeline.write(REG_CMD, 1)
     idle(timeline, 80, valid=0)
-    for addr in probes:
-        timeline.read(addr)
-        timeline.port(valid=0)
+    timeline.read_idle(probes)
     observed = Observed(timeline)
     values = [observed.reads[cycle][0] for cycle in sorted(observed.reads)]
     mask = 0xFFFFFFFF

@@ -159,7 +159,7 @@ Unit Contract, the Estimator and the Parameter Bank documents in `doc/`.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | Verilog-2005 RTL, `mk_top.f` (whole design), `mk_gsi_stage.f` (one stage), generated coefficient tables |
+| `rtl/` | Verilog-2005 RTL, `mk_top.f` (whole design) and a file list per unit (`mk_gsi_stage.f` for one stage), generated coefficient tables |
 | `dv/tb/`, `dv/unit/` | top-level and unit testbenches |
 | `dv/sva/`, `dv/formal/` | bound assertion checkers, SymbiYosys proofs |
 | `dv/sim_models/` | simulation models of the ASAP7 register-file macros |

@@ -1443,10 +1443,10 @@ could finish is not counted as an attempt.
      - State
    * - ``mk_guard_wdog``
      - 13,574
-     - second attempt in detailed routing when these results were taken.
-       The first stopped in pin placement at 3,552 ports against 3,028 pin
-       slots, and ``syn/pnr/mk_guard_wdog.mk`` now places the pins one track
-       apart.
+     - no result. The first attempt stopped in pin placement at 3,552 ports
+       against 3,028 pin slots, and ``syn/pnr/mk_guard_wdog.mk`` now places
+       the pins one track apart. The second attempt, with that config, has
+       not completed.
    * - ``mk_gsi_pass1_slot2``
      - 39,483
      - not started, because layouts run one at a time and these could not

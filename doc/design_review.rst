@@ -162,7 +162,9 @@ them.
      - Every ``mk_nlms`` run except ``mk_nlms.msigma`` (a busy skip at a
        constant Msigma of 7 fails the run), ``top.est_lms_switch``
        (``CNT_BUSY_SKIP`` zero at Msigma 7), ``top.target2_convergence``,
-       ``mk_nlms_prove`` (``p_one_in_flight``, ``p_skip_count``)
+       ``mk_nlms_prove`` (``p_one_in_flight``, and ``p_skip_count``, which
+       proves that every busy skip is counted). No bound assertion checks
+       the absence of busy skips, so the rule is checked by these runs only.
    * - R9
      - The stage budget assumed one operation per pipeline stage, which gives
        130 to 178 clocks in total against 120.

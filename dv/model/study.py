@@ -578,7 +578,7 @@ def write_doc(results, lowpass, spurs, bandwidth, estimator):
     lines += [
         "The top-level test ``top.bandwidth`` runs case (a) with a peak of %.2f at" % TOP_PEAK,
         "Msigma 7, first with the parameters its NLMS estimator reaches in auto mode",
-        "and then with the plant's own parameters loaded by hand. The double-precision",
+        "and then with the plant's own parameters staged. The double-precision",
         "estimator is run here with the test's settings: MU 1, ZETA 1e-6, 12-bit",
         "reserved samples of amplitude %.1f at REF_FREQ 0x3400_0000. Its mean-square" % (
             TOP_REF_AMP),

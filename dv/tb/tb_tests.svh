@@ -541,8 +541,8 @@ endtask
 
 // Bandwidth mismatch of the method paper, section VI-B, with its equalizer.
 // The estimator converges in auto mode first. The plant's own parameters are
-// then loaded by hand, so that the second SNDR shows the compensation and the
-// equalizer without the estimator's residual error.
+// then loaded in manual mode, so that the second SNDR shows the compensation and
+// the equalizer without the estimator's residual error.
 task automatic test_bandwidth();
   env.budget = 9000;
   env.conv.bandwidth = 1;

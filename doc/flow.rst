@@ -393,7 +393,7 @@ the unit does not declare in its module header. Each ``mk_gsi_stage``
 instance of the glue netlist therefore carries its ``STAGE`` (with
 ``LANE_COUNT``, ``LPF_HALF_LENGTH`` and ``VDF_HALF_LENGTH`` at their
 defaults), and a simulator accepts the netlist. ``make synth-glue-netlist``
-needs no unit netlist and takes seconds.
+needs no unit netlist and takes under a minute (section 6.6).
 
 The steps of ``make synth`` run side by side, at most ``SYNTH_JOBS`` (4) at a
 time, and each writes its output to ``build/syn/log/<step>.log`` with its

@@ -42,6 +42,15 @@ that needs it.
    * - Icarus Verilog
      - 13.0
      - gate-reset, gate-reset-break
+   * - SymbiYosys, Yices
+     - 0.68, 2.7.0
+     - formal
+   * - EQY
+     - 3bee46b
+     - mutants (equivalence proof of a row that names one)
+   * - ccache
+     - 4.11.2
+     - test, mutants, gate, when it is on the path (section 9.1)
 
 2. Targets
 ==========
@@ -243,9 +252,12 @@ runs (section 4.1). Each run is made from the repository root with ``+verilator+
 make command line, or the test line's own seed plusarg) and
 ``+build_dir=<unit build folder>``, which is where ``gen.py`` writes. A run
 passes only if the simulator exits 0, its log has a line containing
-``TEST PASSED`` and no line contains ``TEST FAILED`` or ``%Error``. A build
-error fails every run of its testbench. In ``make test`` a build is stopped
-after 3600 s and a run after 900 s, and either then fails.
+``TEST PASSED`` and no line contains ``TEST FAILED`` or ``%Error``. A
+top-level run that passes is then compared with the bit-accurate model by
+``dv/tb/check.py`` and fails unless it prints ``TEST PASSED``. A failing run
+is not compared. A build error fails every run of its testbench. In ``make
+test`` a build is stopped after 3600 s and a run after 900 s, and either then
+fails.
 
 Known failures are listed in ``dv/known_failures.txt``, one
 ``<test name> <reason>`` a line. They still run. A listed test that fails is
@@ -381,7 +393,7 @@ the unit does not declare in its module header. Each ``mk_gsi_stage``
 instance of the glue netlist therefore carries its ``STAGE`` (with
 ``LANE_COUNT``, ``LPF_HALF_LENGTH`` and ``VDF_HALF_LENGTH`` at their
 defaults), and a simulator accepts the netlist. ``make synth-glue-netlist``
-needs no unit netlist and takes seconds.
+needs no unit netlist and takes under a minute (section 6.6).
 
 The steps of ``make synth`` run side by side, at most ``SYNTH_JOBS`` (4) at a
 time, and each writes its output to ``build/syn/log/<step>.log`` with its
@@ -441,8 +453,8 @@ A unit or stage netlist is mapped again only when the digest of its inputs
 changes. The digest covers the sources of the file list, every ``rtl/*.vh``,
 the config, the clock period line of the SDC, the flow variables of the run
 and, for the stage, ``syn/stage/hierarchy.tcl``. The glue digest covers every
-source of ``rtl/mk_top.f`` and ``syn/glue/parameters.tcl``, because the glue
-netlist takes the ports and parameters of the units. The flow's own rule, which
+source of ``rtl/mk_top.f`` and ``syn/glue/parameters.tcl`` as well, because the
+glue netlist takes the ports and parameters of the units. The flow's own rule, which
 maps again after any newer file time, is not used, so a source or SDC that was
 touched but not changed leaves the netlist in place. The digest, the commit,
 the number of changed files and the time are kept in ``rtl_state.txt`` next to
@@ -1431,10 +1443,10 @@ could finish is not counted as an attempt.
      - State
    * - ``mk_guard_wdog``
      - 13,574
-     - second attempt in detailed routing when these results were taken.
-       The first stopped in pin placement at 3,552 ports against 3,028 pin
-       slots, and ``syn/pnr/mk_guard_wdog.mk`` now places the pins one track
-       apart.
+     - no result. The first attempt stopped in pin placement at 3,552 ports
+       against 3,028 pin slots, and ``syn/pnr/mk_guard_wdog.mk`` now places
+       the pins one track apart. The second attempt, with that config, has
+       not completed.
    * - ``mk_gsi_pass1_slot2``
      - 39,483
      - not started, because layouts run one at a time and these could not

@@ -7,8 +7,7 @@ spectral parameter phi of every sub-ADC with an NLMS or LMS estimator through a
 Farrow filter, and corrects every sample with up to six pipelined block-parallel
 Gauss-Seidel iterations that also rebuild the reserved samples from the band
 limit. The RTL is Verilog-2005, the testbench SystemVerilog under Verilator,
-and the flow targets ASAP7 with the OpenROAD flow scripts. This is version
-1.0 of the block.
+and the flow targets ASAP7 with the OpenROAD flow scripts.
 
 ## Block diagram
 

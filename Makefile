@@ -113,7 +113,7 @@ help:
 	@echo "targets: venv lint format test elab coeffs-check study synth-stage synth pnr"
 	@echo "         synth-unit synth-unit-sta synth-stage-sta synth-stage-hold synth-glue synth-table"
 	@echo "         synth-glue-netlist synth-glue-sta"
-	@echo "         pnr-unit pnr-table"
+	@echo "         pnr-unit pnr-table pnr-budget"
 	@echo "         mutants-draw mutants coverage formal clean   (ci = lint test elab formal mutants coverage)"
 	@echo "         gate gate-reset gate-reset-break   (outside ci)"
 

@@ -829,7 +829,8 @@ The notes below go with the table.
 
 ``make pnr`` lays out the runs of section 7.1 with the stock OpenROAD flow
 for ASAP7, from ``syn/config.mk`` (or the run's own config in ``syn/pnr/``,
-which includes it) and ``syn/constraint.sdc``, through synthesis, floorplan,
+which includes it) and ``syn/constraint.sdc`` (or the run's own SDC, section
+7.2.1), through synthesis, floorplan,
 placement, clock tree, routing, the final report and GDS, and then runs the
 checks of section 7.3. The rules are in ``syn/pnr.mk``. The runs go one after
 the other to bound the memory, each in its own folder ``build/pnr/<run>/``,
@@ -855,8 +856,9 @@ A unit of up to 40,000 cells after synthesis is laid out whole from
 parameters, with fewer lanes, slots or sub-ADCs but never fewer taps or
 narrower data, or as the sub-modules that it contains. Each such run has a
 config ``syn/pnr/<run>.mk`` that sets the top module, its file list and its
-parameters and includes ``syn/config.mk``, so every run shares one config and
-one SDC. The config also names the unit (``PNR_UNIT``), the cells of the whole
+parameters and includes ``syn/config.mk``, so every run shares one config.
+Every run also shares one SDC, except a module run whose ports meet registers
+of its own unit (section 7.2.1). The config also names the unit (``PNR_UNIT``), the cells of the whole
 unit after ``make synth`` (``PNR_UNIT_CELLS``) and the number of copies of the
 module in the unit (``PNR_COPIES``), from which the table gives the share of
 the unit that the run covers. The runs are listed below with the cell count of
@@ -1023,6 +1025,110 @@ one track between pins, which gives 10,484 pin slots. The die is kept as
 small as the pins allow, because the read multiplexer between
 ``s_apb_paddr`` and the read-data register reaches every readback port.
 
+7.2.1 Port Budget of a Module Run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The budgets of ``syn/constraint.sdc`` are meant for ports between units
+(section 6.2). The ports of ``mk_nlms_loop`` meet registers of ``mk_nlms``
+instead. Its inputs leave registers of the unit, and its new parameter values
+go through the write-back select straight into the parameter registers, so
+the 30 % budget at its outputs leaves out most of the period that the unit
+gives them. ``syn/pnr/mk_nlms_loop.mk`` therefore sets ``SDC_FILE`` to
+``syn/pnr/mk_nlms_loop.sdc``, whose port delays are taken from the unit
+netlist. Every other run uses ``syn/constraint.sdc``.
+
+``make pnr-budget RUN=<run>`` times the netlist that ``make synth-unit`` wrote
+for the run's unit (``PNR_UNIT``), with ``syn/constraint.sdc``, and reports
+the worst delay of the unit logic at every port of the module's instances
+(``PNR_INSTANCES`` of the run config, ``g_slot*.u_loop`` for
+``mk_nlms_loop``). ``BUDGET_NETLIST`` names another netlist of the unit. For
+an output the figure is the clock period less the required time at the loads
+of its net outside the module, which is the delay of the logic up to the
+capturing register plus that register's setup. For an input it is the
+arrival time at the driver of its net. ``syn/pnr/port_budget.tcl`` takes
+setup at the slow corner and hold at the fast corner and writes
+``build/pnr/<run>/port_budget_WC.txt`` and ``port_budget_BC.txt``, with the
+worst path through each output. The netlist of ``mk_nlms`` has 291,874
+cells, and each corner took about 35 s and 0.9 GB.
+
+The table below gives what lies behind each port of ``mk_nlms_loop`` in
+``mk_nlms`` and the delays that ``make pnr-budget RUN=mk_nlms_loop`` measured
+on the ``mk_nlms`` netlist of the present RTL (digest ``b6991e44f0``), the
+longest at the slow corner and the shortest at the fast corner, with the
+delays that the run's SDC sets.
+
+.. list-table:: Port budget of mk_nlms_loop, clock 1875 ps
+   :header-rows: 1
+
+   * - Ports
+     - Logic in ``mk_nlms``
+     - Longest, WC
+     - Maximum delay
+     - Shortest, BC
+     - Minimum delay
+   * - ``s_u``, ``s_code``
+     - slot field registers (``u_reg``, ``code_reg``), no logic
+     - 108.5 ps
+     - 158.9 ps
+     - 43.6 ps
+     - 43.6 ps
+   * - ``s_alpha``, ``s_beta``, ``s_phi``, ``s_phi2``, ``s_phi3``
+     - loop read registers (``loop_*_reg``), no logic
+     - 108.9 ps
+     - 158.9 ps
+     - 43.6 ps
+     - 43.6 ps
+   * - ``s_norm_alpha``, ``s_norm_beta``, ``s_norm_phi``
+     - output registers of ``mk_nlms_norm``, no logic
+     - 108.4 ps
+     - 158.9 ps
+     - 43.6 ps
+     - 43.6 ps
+   * - ``m_alpha``, ``m_beta``, ``m_phi``
+     - write-back select of three slots and the load into ``alpha_reg``,
+       ``beta_reg`` and ``phi_reg`` of 16 sub-ADCs (a buffer and four gates),
+       and ``refresh_phi_reg`` without logic
+     - 225.8 ps, 222.3 ps, 229.4 ps
+     - 279.4 ps
+     - 21.1 ps, 21.0 ps, -6.2 ps
+     - -6.2 ps
+   * - ``m_clamped``
+     - write enable and the count of three slots into the clamp counter
+       register (``inc_clamp``)
+     - 179.3 ps
+     - 229.3 ps
+     - 37.8 ps
+     - 37.8 ps
+   * - ``m_error``
+     - unit output ``nl_test_error``, no logic
+     - 562.5 ps
+     - 562.5 ps
+     - 93.7 ps
+     - 93.75 ps
+
+For an input the figures are the clock-to-Q delay of the driving register.
+For an output they include the setup or hold time of the capturing register,
+and a negative minimum means that the path inside the module must take at
+least that long, because the logic outside is shorter than the hold time. Each maximum delay is the longest delay of its row plus 50 ps for the
+wires and clock skew of the unit layout, which the netlist does not have, and
+the three parameter outputs share the largest figure. The minimum delays take
+the shortest delay of each row without margin. ``m_error`` is a register
+that ``mk_nlms`` passes to its own output, so it keeps the budgets of
+``syn/constraint.sdc`` (30 % and 5 %), which the report also gives for it.
+
+The port delays of the unit netlist hold for an ideal clock, on which every
+register of ``mk_nlms`` is clocked at the same time. In the run, the clock
+tree clocks the registers of the module late by its insertion delay, 166 to
+183 ps at the slow corner in the first layout of ``mk_nlms_loop``. A port
+delay from the ideal edge would then charge that delay in full to every
+output path and leave it out of every input path. The SDC therefore takes
+every port delay of the loop, ``m_error`` excepted, from the clock pin of one
+register of the module (``error_4_reg[0]``, which the netlist names
+``m_error[0]$_DFF_P_``), so the registers of ``mk_nlms`` at the ports are
+taken to be clocked as late as the module's own, as they would be on one
+tree of the unit. Before the clock tree the pin is at the ideal edge. The SDC
+stops the flow when the netlist has no such register.
+
 7.3 Checks
 ----------
 
@@ -1043,7 +1149,7 @@ the run config, and fails a run on any of the conditions below.
   fast corner (BC)
 * a port other than the clock without both a minimum and a maximum delay in
   the SDC that the flow wrote at the end, which shows that the flow read
-  ``syn/constraint.sdc``
+  ``syn/constraint.sdc`` or the run's own SDC
 
 Setup at the fast corner and hold at the slow corner are written into
 ``7_corner_slack.rpt`` as well, but they fail no run and are not in the
@@ -1272,9 +1378,77 @@ port between units. Inside ``mk_nlms`` they drive the parameter registers of
 the unit directly, and ``make synth-unit UNIT=mk_nlms`` meets that path
 with +155.0 ps (Merak-TIADC Estimator, section 11). Every register endpoint of the
 run meets setup, the worst at +90.0 ps, as a query of the routed database
-with the flow's parasitics found. A second attempt needs a budget for module
-outputs that reflects the enclosing unit, or the run of ``mk_nlms`` whole,
-and has not been made.
+with the flow's parasitics found. The second attempt takes the port budget
+of section 7.2.1 and has not been made.
+
+Before it, the flow of ``mk_nlms_loop`` was run with the budget of section
+7.2.1 to the resizer step (flow target ``3_4_place_resized`` through the
+variables of ``syn/pnr.mk``, two threads, 5 min 19 s, 0.8 GB) and on to the
+clock tree (``4_1_cts``, 1 min 30 s, 0.6 GB). Its synthesis gives the same
+netlist as the first attempt, so the two placements differ only by the SDC.
+The databases of these steps and of the first attempt were read with
+OpenROAD and timed at the slow corner against either SDC, with the
+placement parasitics, or after routing with the parasitics that the flow
+extracted, and with the propagated clock after the clock tree. Global
+placement and the resizer give the same figures, because the resizer
+changed no cell. The table below gives the worst setup slack at the output
+ports and at the register endpoints, with the number of failing endpoints of
+97 ports and 903 registers.
+
+.. list-table:: Setup slack of mk_nlms_loop at the slow corner, old and new budget
+   :header-rows: 1
+
+   * - Database
+     - SDC
+     - Output ports
+     - Register endpoints
+   * - first attempt, resizer
+     - ``syn/constraint.sdc``
+     - -138.6 ps, 38 failing
+     - -64.5 ps, 38 failing
+   * - first attempt, resizer
+     - ``syn/pnr/mk_nlms_loop.sdc``
+     - +144.5 ps
+     - +301.6 ps
+   * - second run, resizer
+     - ``syn/constraint.sdc``
+     - -250.0 ps, 64 failing
+     - -186.7 ps, 66 failing
+   * - second run, resizer
+     - ``syn/pnr/mk_nlms_loop.sdc``
+     - +83.2 ps
+     - +216.9 ps
+   * - second run, clock tree
+     - ``syn/constraint.sdc``
+     - -490.4 ps, 73 failing
+     - +12.9 ps
+   * - second run, clock tree
+     - ``syn/pnr/mk_nlms_loop.sdc``
+     - +76.0 ps
+     - +183.3 ps
+   * - first attempt, routed
+     - ``syn/constraint.sdc``
+     - -261.2 ps, 70 failing
+     - +90.0 ps
+   * - first attempt, routed
+     - ``syn/pnr/mk_nlms_loop.sdc``
+     - +202.9 ps
+     - +292.7 ps
+
+Under the old budget the register endpoints that fail before the clock tree
+are inputs (``s_norm_beta`` and ``s_norm_phi`` into the step products), with
+an input delay of 30 %. Under the new budget the worst output of the second
+run is ``m_clamped``, from ``g_param[0].step_high_5_reg[6]``, and its worst
+register path runs from ``s_norm_phi[2]`` to
+``g_param[2].step_high_5_reg[33]``. After the clock tree it holds at the
+fast corner with +21.1 ps (+26.7 ps from the inputs). Against the old
+budget the same database misses hold from the inputs by 67.3 ps, because the
+old minimum is taken from the ideal edge while the registers are clocked
+about 170 ps late. On the routed
+first attempt the new budget leaves +76.1 ps of hold at the outputs and
++98.4 ps from the inputs at the fast corner. These are checks of the
+constraints, not layout results, and the second attempt is run with
+``make pnr-unit RUN=mk_nlms_loop``.
 
 ``mk_nlms_norm`` maps to 54,252 cells on the present RTL, against 39,367 on
 the estimator RTL of the earlier table of section 7.1, so it ran above the

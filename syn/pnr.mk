@@ -32,7 +32,7 @@ ORFS_LAYOUT   = $(ORFS) DESIGN_CONFIG=$(abspath $(call pnr_config,$(1))) \
   $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES)) \
   $(if $(wildcard syn/pnr/$(1).mk),,DESIGN_NAME=$(1) SYN_FILE_LIST=rtl/$(1).f)
 
-.PHONY: pnr pnr-unit pnr-table
+.PHONY: pnr pnr-unit pnr-table pnr-budget
 
 # -----------------------------------------------------------------------------
 # One run
@@ -67,3 +67,33 @@ pnr:
 	done; \
 	$(MAKE) --no-print-directory pnr-table || status=1; \
 	exit $$status
+
+# -----------------------------------------------------------------------------
+# Port budget of a module run
+# -----------------------------------------------------------------------------
+# syn/pnr/port_budget.tcl times the unit netlist of make synth-unit at every
+# port of the module's instances (PNR_INSTANCES of the run config), for setup
+# at the slow corner and hold at the fast corner. The run's SDC takes its port
+# delays from these reports. BUDGET_NETLIST names another netlist of the unit.
+BUDGET_NETLIST  ?=
+pnr_setting      = $(shell sed -n 's/^$(2) *= *//p' syn/pnr/$(1).mk 2> /dev/null)
+budget_unit      = $(call pnr_setting,$(RUN),PNR_UNIT)
+budget_netlist   = $(or $(BUDGET_NETLIST),$(call unit_netlist,$(budget_unit)))
+
+pnr-budget:
+	@test -n "$(RUN)" || { echo "ERROR: set RUN=<syn/pnr config name>"; exit 1; }
+	@test -n "$(budget_unit)" -a -n "$(call pnr_setting,$(RUN),PNR_INSTANCES)" || \
+	  { echo "ERROR: syn/pnr/$(RUN).mk sets no PNR_UNIT or PNR_INSTANCES"; exit 1; }
+	@$(call require_tools,$(STA))
+	@$(call require_files,$(budget_netlist) $(FLOW_HOME)/Makefile)
+	@mkdir -p $(PNR_HOME)/$(RUN)
+	@for check in "WC setup" "BC hold"; do \
+	  set -- $$check; \
+	  libs=$$($(call ORFS_UNIT,$(budget_unit)) print-$$1_LIB_FILES | sed -n "s/^$$1_LIB_FILES: *//p"); \
+	  report=$(PNR_HOME)/$(RUN)/port_budget_$$1.txt; \
+	  NETLIST=$(budget_netlist) TOP=$(budget_unit) INSTANCES='$(call pnr_setting,$(RUN),PNR_INSTANCES)' \
+	    LIB_FILES="$$libs" SDC_FILE=syn/constraint.sdc CORNER=$$1 CHECK=$$2 REPORT=$$report \
+	    $(TIME) -o $$report.time $(STA) -no_init -no_splash -exit syn/pnr/port_budget.tcl \
+	    > $$report.log 2>&1 || { tail -n 5 $$report.log; echo "ERROR: port budget of $(RUN) failed"; exit 1; }; \
+	  sed -n '1,/^Startpoint/p' $$report | sed '$$d'; \
+	done

@@ -1384,8 +1384,9 @@ of section 7.2.1 and has not been made.
 Before it, the flow of ``mk_nlms_loop`` was run with the budget of section
 7.2.1 to the resizer step (flow target ``3_4_place_resized`` through the
 variables of ``syn/pnr.mk``, two threads, 5 min 19 s, 0.8 GB) and on to the
-clock tree (``4_1_cts``, 1 min 30 s, 0.6 GB). Its synthesis gives the same
-netlist as the first attempt, so the two placements differ only by the SDC.
+clock tree (``4_1_cts``, 1 min 30 s, 0.6 GB) in a check run. Its synthesis
+gives the same netlist as the first attempt, so the two placements differ
+only by the SDC.
 The databases of these steps and of the first attempt were read with
 OpenROAD and timed at the slow corner against either SDC, with the
 placement parasitics, or after routing with the parasitics that the flow
@@ -1410,19 +1411,19 @@ ports and at the register endpoints, with the number of failing endpoints of
      - ``syn/pnr/mk_nlms_loop.sdc``
      - +144.5 ps
      - +301.6 ps
-   * - second run, resizer
+   * - check run, resizer
      - ``syn/constraint.sdc``
      - -250.0 ps, 64 failing
      - -186.7 ps, 66 failing
-   * - second run, resizer
+   * - check run, resizer
      - ``syn/pnr/mk_nlms_loop.sdc``
      - +83.2 ps
      - +216.9 ps
-   * - second run, clock tree
+   * - check run, clock tree
      - ``syn/constraint.sdc``
      - -490.4 ps, 73 failing
      - +12.9 ps
-   * - second run, clock tree
+   * - check run, clock tree
      - ``syn/pnr/mk_nlms_loop.sdc``
      - +76.0 ps
      - +183.3 ps
@@ -1437,18 +1438,17 @@ ports and at the register endpoints, with the number of failing endpoints of
 
 Under the old budget the register endpoints that fail before the clock tree
 are inputs (``s_norm_beta`` and ``s_norm_phi`` into the step products), with
-an input delay of 30 %. Under the new budget the worst output of the second
+an input delay of 30 %. Under the new budget the worst output of the check
 run is ``m_clamped``, from ``g_param[0].step_high_5_reg[6]``, and its worst
 register path runs from ``s_norm_phi[2]`` to
-``g_param[2].step_high_5_reg[33]``. After the clock tree it holds at the
-fast corner with +21.1 ps (+26.7 ps from the inputs). Against the old
-budget the same database misses hold from the inputs by 67.3 ps, because the
-old minimum is taken from the ideal edge while the registers are clocked
-about 170 ps late. On the routed
-first attempt the new budget leaves +76.1 ps of hold at the outputs and
-+98.4 ps from the inputs at the fast corner. These are checks of the
-constraints, not layout results, and the second attempt is run with
-``make pnr-unit RUN=mk_nlms_loop``.
+``g_param[2].step_high_5_reg[33]``. After the clock tree the check run
+meets hold at the fast corner with +21.1 ps (+26.7 ps from the inputs).
+Against the old budget the same database misses hold from the inputs by
+67.3 ps, because the old minimum is taken from the ideal edge while the
+registers are clocked late by the tree. On the routed first attempt the new
+budget leaves +76.1 ps of hold at the outputs and +98.4 ps from the inputs
+at the fast corner. These are checks of the constraints, not layout results.
+The second attempt is run with ``make pnr-unit RUN=mk_nlms_loop``.
 
 ``mk_nlms_norm`` maps to 54,252 cells on the present RTL, against 39,367 on
 the estimator RTL of the earlier table of section 7.1, so it ran above the

@@ -2034,9 +2034,40 @@ while its ``--build`` step runs the compiler, so ``gate.py`` runs Verilator
 without it and then the generated makefile (``compile.log``). The peak
 memory of a build is therefore that of Verilator alone or of the largest
 compiler process, whichever is larger. Each test of
-``GATE_TESTS`` (``smoke`` and ``mode_change``) then runs and is checked by
-``dv/tb/check.py`` as in ``make test``, so every beat, strobe, DAC word and
-APB response is compared with the bit-accurate model.
+``GATE_TESTS`` then runs and is checked by ``dv/tb/check.py`` as in ``make
+test``, so every beat, strobe, DAC word and APB response is compared with the
+bit-accurate model, and ``irq`` in every cycle out of reset.
+
+The default tests are listed below. ``bandwidth`` is the shortest test that
+runs the bandwidth model in auto mode until the estimator converges.
+``apb_read_timing`` raises ``irq`` from three causes, reads ``IRQ_STATUS``
+before and after its clears and checks the port while the overflow bit is
+set. ``backpressure`` is shorter (1,732 cycles) and also raises and clears
+the overflow interrupt, but it never reads ``IRQ_STATUS``.
+
+.. list-table:: Tests of GATE_TESTS
+   :header-rows: 1
+
+   * - Test
+     - Cycles out of reset
+     - Exercised at gate level
+   * - ``smoke``
+     - 1,632
+     - timing model in manual mode, staged parameters equal to the plant
+   * - ``mode_change``
+     - 1,600
+     - timing model in auto mode, iteration count, form, Msigma and
+       parameter control changed under traffic
+   * - ``bandwidth``
+     - 5,772
+     - bandwidth model in auto mode for 4,000 clocks and then in manual
+       mode, so the bandwidth table of ``mk_bweq`` and the bandwidth path of
+       ``mk_farrow_est``
+   * - ``apb_read_timing``
+     - 2,455
+     - every ``IRQ_ENABLE`` bit set, ``irq`` raised seven times by the
+       acquisition, overflow and commit-done bits and cleared six times by
+       writes of ``IRQ_STATUS``, reads in the setup cycle after a write
 
 Each word of ``GATE_UNITS`` is one Verilator build, and units joined by ``+``
 share it, with the rest of the design in RTL. A build needs about 2.3 GB
@@ -2320,12 +2351,11 @@ The notes below go with the table.
 
 * Each test compares every beat, strobe, DAC word and APB response with the
   model, and ``irq`` in every cycle (1,632 and 1,600 cycles). ``irq`` is
-  never high in either test, so its high level is not simulated at gate
-  level.
+  never high in either test. The runs of the next table raise it.
 * ``top.smoke`` and ``top.mode_change`` run the timing model, and
   ``top.smoke`` runs in manual mode, so the bandwidth table of ``mk_bweq``,
   its window-invalid tag logic and the bandwidth path of ``mk_farrow_est`` are
-  not exercised by ``make gate``. ``top.bandwidth`` was therefore also run on
+  not exercised by these two tests. ``top.bandwidth`` was therefore also run on
   the built ``mk_farrow_est`` and ``mk_bweq`` models, and ``top.converge`` on
   the ``mk_farrow_est`` model, each checked by ``dv/tb/check.py``, by a
   script outside the make targets. All three matched the model exactly
@@ -2341,6 +2371,101 @@ The notes below go with the table.
 * ``make synth-glue-netlist`` peaked at 2.4 GB in its first step, where slang
   reads the whole file list.
 * ``make synth-glue-sta`` was not run.
+
+The runs below take the tests of ``GATE_TESTS`` at their present default
+(section 11.2), so they add ``top.bandwidth`` and ``top.apb_read_timing`` to
+the two tests above. They were made on commit ``d666040``, whose RTL is that
+of ``0952f7e``, with the netlists of the table above, each taken by its
+stored digest, and seed 1 (``make gate GATE_UNITS=<entry>``). The
+``mk_farrow_est`` and ``mk_bweq`` runs also took ``top.soak``
+(``GATE_TESTS='smoke mode_change bandwidth apb_read_timing soak'``). The
+builds ran one at a time, with a layout run and other gate-level builds on
+the machine. Each test cell gives the outcome and the run time. Every run of
+a test compared the same records, which the first row gives.
+
+.. list-table:: Gate-level runs with the bandwidth and interrupt tests
+   :header-rows: 1
+
+   * - Entry
+     - Netlist digests
+     - Verilator build
+     - ``top.smoke`` and ``top.mode_change``
+     - ``top.bandwidth``
+     - ``top.apb_read_timing``
+   * - ``glue+mk_ingest+mk_calsched+mk_axis_out``
+     - glue ``859d3184d8``, ``mk_ingest`` ``e8b0749680``, ``mk_calsched``
+       ``a717c0f965``, ``mk_axis_out`` ``2772090bd9``
+     - 19,889 cells, Verilator 208 s and 2.8 GB, C++ 148 s and 2.2 GB
+     - exact match, 3,215 and 3,110 records, 8.0 s and 5.4 s
+     - exact match, 11,545 records, 17.5 s
+     - exact match, 5,331 records, 11.7 s
+   * - ``mk_ogcorr+mk_regs``
+     - ``mk_ogcorr`` ``fec5e422c4``, ``mk_regs`` ``46ca5c70a4``
+     - 58,653 cells, Verilator 309 s and 3.3 GB, C++ 171 s and 2.8 GB
+     - exact match, 5.6 s and 5.4 s
+     - exact match, 25.7 s
+     - exact match, 13.7 s
+   * - ``mk_guard``
+     - ``b8ac2f26bf``
+     - 65,271 cells, Verilator 239 s and 3.5 GB, C++ 121 s and 2.7 GB
+     - exact match, 7.0 s and 3.0 s
+     - exact match, 10.5 s
+     - exact match, 4.1 s
+   * - ``mk_pbank``
+     - ``a6847b85a1``
+     - 67,416 cells, Verilator 236 s and 3.4 GB, C++ 144 s and 2.5 GB
+     - exact match, 3.2 s and 6.8 s
+     - exact match, 15.3 s
+     - exact match, 8.9 s
+   * - ``mk_farrow_est``
+     - ``fad4ba7928``
+     - 123,955 cells, Verilator 336 s and 5.1 GB, C++ 205 s and 2.8 GB
+     - exact match, 9.7 s and 7.9 s
+     - exact match, 31.7 s
+     - exact match, 12.2 s
+   * - ``mk_bweq``
+     - ``6e56c4359e``
+     - 178,543 cells, Verilator 487 s and 6.3 GB, C++ 340 s and 3.1 GB
+     - exact match, 14.5 s and 16.1 s
+     - exact match, 55.4 s
+     - exact match, 26.3 s
+
+The notes below go with the table.
+
+* Every run compared ``irq`` with the model in 5,772 cycles of
+  ``top.bandwidth``, where it stays low, and in 2,455 cycles of
+  ``top.apb_read_timing``, where it is high in 2,089. There it rises seven
+  times, from the acquisition, overflow and commit-done bits, and falls six
+  times after writes of ``IRQ_STATUS``. The test also reads ``IRQ_STATUS``
+  around the overflow clears and checks the port while the overflow bit is
+  set.
+* ``top.bandwidth`` runs the bandwidth model in auto mode for 4,000 clocks,
+  in which the estimator converges, and then in manual mode with the plant's
+  parameters. The estimated state is committed every 256 clocks and read
+  through APB, so a fault in the bandwidth path of ``mk_farrow_est`` or in
+  the bandwidth table of ``mk_bweq`` changes compared records.
+* In ``top.bandwidth`` the window-invalid term of ``mk_bweq`` (bandwidth model
+  and an invalid block in the equalizer window) is set in one block only, and
+  the stages flag that block as well, so the term cannot be seen on its own.
+  The timelines of every test of ``dv/tb/tests``, taken from a ``make test``
+  run of the same testbench and RTL, were replayed through the bit-accurate
+  model by a script outside the make targets, with the stage and equalizer
+  terms counted apart. The
+  equalizer term alone was set only in ``top.soak`` at seed 1 (6 blocks), and
+  with the term removed from the model 3 of its beats differ, while every
+  other test gives the same records. ``top.soak`` was therefore added to the
+  ``mk_farrow_est`` and ``mk_bweq`` runs.
+* ``top.soak`` matched the model exactly on the ``mk_farrow_est`` netlist
+  (22,331 records, 76.8 s) and on ``mk_bweq`` (115.3 s). It runs the
+  bandwidth model in 2,888 valid blocks, resets three times under traffic,
+  and raises ``irq`` 32 times from all nine ``IRQ_STATUS`` bits (high in
+  8,544 of 12,992 cycles).
+* The run times are those of the simulation alone, without the check. An
+  entry took from 385 s (``mk_guard``) to 1,055 s (``mk_bweq``) of wall
+  time, of which the build took 355 s to 827 s and the simulations 25 s to
+  228 s. The checks took the rest.
+* Verilator took 487 s on ``mk_bweq`` here against 2,136 s in the table
+  above, on the same netlist. The cause was not looked into.
 
 The table below holds the runs of an earlier flow. They were measured by
 ``make gate`` and ``make gate-reset`` on the netlists of one ``make synth``

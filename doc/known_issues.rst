@@ -236,14 +236,19 @@ are reported without failing it. The open items are listed in the table.
        on the stage netlist of an earlier flow, whose stage sources differ
        only in a constant of ``rtl/mk_defs.vh`` that the stage does not read,
        and slot 1 has never been simulated at gate level.
-   * - ``make gate`` runs the timing model and never raises ``irq``
-     - ``top.smoke`` and ``top.mode_change`` run the timing model, and
-       ``top.smoke`` runs in manual mode, so the bandwidth table of
-       ``mk_bweq``, its window-invalid tag logic and the bandwidth path of
-       ``mk_farrow_est`` are not exercised by ``make gate``, and ``irq`` is
-       never high in either test. ``top.bandwidth`` matched on the
-       ``mk_farrow_est`` and ``mk_bweq`` netlists, and ``top.converge`` on
-       ``mk_farrow_est``, in runs made outside the make targets.
+   * - The ``mk_nlms`` netlist and the stage parts have run only the timing
+       model at gate level
+     - ``make gate`` runs ``top.bandwidth``, which takes the bandwidth
+       model in auto mode, and ``top.apb_read_timing``, which raises ``irq``
+       and clears it, besides ``top.smoke`` and ``top.mode_change``. All four
+       matched the model exactly on the glue and every unit netlist other
+       than ``mk_nlms``, and ``top.soak``, the one test in which the
+       window-invalid term of ``mk_bweq`` reaches a beat on its own, matched
+       on ``mk_farrow_est`` and ``mk_bweq`` (Merak-TIADC Build and Check
+       Flow, section 11.4). The ``mk_nlms`` netlist and the parts of the
+       stage netlist ran only ``top.smoke`` and ``top.mode_change``, in
+       which the timing model is in force and ``irq`` stays low, so they have
+       not been simulated in the bandwidth model or with ``irq`` high.
    * - The X-start check of ``mk_nlms`` fails with a reset of one edge
      - The bench raises ``fe_slot_use`` in the first cycle after a reset of
        one edge, and the slot used then was read two cycles earlier with an

@@ -20,7 +20,9 @@ GATE_UNITS    ?= glue+mk_ingest+mk_calsched+mk_axis_out mk_ogcorr+mk_regs mk_pba
 # with the kept modules as X sources, and the glue as a check of its wiring.
 GATE_RESET_UNITS ?= mk_ingest mk_calsched mk_axis_out mk_ogcorr mk_regs mk_pbank mk_guard \
                     mk_farrow_est mk_nlms mk_bweq mk_gsi_stage glue
-GATE_TESTS    ?= smoke mode_change
+# Top-level tests of make gate. bandwidth runs the bandwidth model in auto
+# mode, and apb_read_timing raises irq and clears it through IRQ_STATUS.
+GATE_TESTS    ?= smoke mode_change bandwidth apb_read_timing
 # unit=path pairs for netlists other than those of make synth, for example
 # the final netlist of a layout
 GATE_NETLISTS ?=

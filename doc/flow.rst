@@ -2039,7 +2039,10 @@ test``, so every beat, strobe, DAC word and APB response is compared with the
 bit-accurate model, and ``irq`` in every cycle out of reset.
 
 The default tests are listed below. ``bandwidth`` is the shortest test that
-runs the bandwidth model in auto mode until the estimator converges.
+runs the bandwidth model in auto mode until the estimator converges. The
+``est_*_band`` runs are as long, but they are known failures, because the
+estimator does not reach the target 2 error within their 20,000 samples, and
+``target4_latency`` holds each mode for 12 clocks only.
 ``apb_read_timing`` raises ``irq`` from three causes, reads ``IRQ_STATUS``
 before and after its clears and checks the port while the overflow bit is
 set. ``backpressure`` is shorter (1,732 cycles) and also raises and clears

@@ -720,11 +720,14 @@ The table below gives ``make synth-unit UNIT=<unit> NUM_CORES=2`` for every
 unit and ``make synth-stage-netlist`` for the stage, each on a clone of commit
 ``0952f7e`` (RTL as at ``de623b8``), on the machine of section 11.4. These
 are the netlists of the gate-level runs of that section, named by the digest
-of their sources. The stage was mapped without its timing steps, so its
-slack is that of section 6.5, whose stage sources differ from the present
-ones only in a constant of ``rtl/mk_defs.vh`` that the stage does not read,
-and the glue was mapped by ``make synth-glue-netlist`` without timing. The
-time is the wall clock of the whole target.
+of their sources. The stage was mapped by ``make synth-stage-netlist`` and
+the glue by ``make synth-glue-netlist``, both without timing. Both were then
+timed by ``make synth-stage-sta``, ``make synth-stage-hold`` and ``make
+synth-glue-sta`` on a copy of commit ``d666040``, whose ``rtl/``,
+``include/`` and ``syn/`` equal those of ``0952f7e``, after the digest of
+every netlist had been checked against its sources as ``make synth`` checks
+it, so no netlist was mapped again. The time is the wall clock of the whole
+synthesis target.
 
 .. list-table:: Synthesis per unit of the present RTL, clock 1875 ps
    :header-rows: 1
@@ -798,14 +801,14 @@ time is the wall clock of the whole target.
    * - ``mk_gsi_stage``
      - ``c36e7e5343``
      - 1,983,885
-     - not timed
-     - not timed
+     - +59.4 ps
+     - +36.7 ps
      - 14 min 5 s, 2.5 GB
    * - glue of ``mk_top``
      - ``859d3184d8``
      - 0
-     - not timed
-     - not timed
+     - +1253.1 ps
+     - +21.7 ps
      - 40 s, 2.4 GB
 
 The notes below go with the table.
@@ -820,9 +823,54 @@ The notes below go with the table.
 * The stage netlist keeps aGSI (177,410 cells), Pass 1 slots 0, 1 and 2
   (102,029, 102,119 and 75,793), one Pass 2 lane (94,155) and its own module
   (20,054), as in section 6.5.
-* ``make synth-stage-sta``, ``make synth-stage-hold`` and ``make
-  synth-glue-sta`` were not run on the present RTL, so no path of the stage
-  or through the glue is timed on it.
+* The stage has no failing endpoint in either check, and its worst slacks
+  equal those of section 6.5. The worst setup path runs from
+  ``entry_data.tags[220]`` to ``carry_reg[23]`` of the Pass 1 slot 0 filter,
+  and the worst hold slack is that of a flop that drives another flop
+  directly, in aGSI and in the stage module alike. ``make
+  synth-stage-sta`` took 6 min 21 s, of which the setup report took 3 min
+  55 s at 5.8 GB and the module report 2 min 23 s at 4.6 GB, and ``make
+  synth-stage-hold`` took 3 min 46 s at 5.9 GB. The two ran one after the
+  other on the shared machine.
+* The glue has no failing endpoint in either check. Its worst setup path
+  runs from a boundary flop of ``mk_calsched`` straight to the output
+  ``cal_dac_word[0]``, and its worst hold path from a boundary flop of stage
+  1 to one of stage 2. ``make synth-glue-sta`` took 30 s at 0.4 GB.
+* ``make synth-table`` on these reports and those of the units passes, with
+  no missing figure. Because every digest matches, ``make synth`` in the
+  same build folder would map no netlist. It would time the units and the
+  glue again and keep the stage reports, which are newer than their inputs.
+
+The kept modules of the stage, timed for setup at the slow corner by ``make
+synth-stage-sta``, are listed below. No group has a failing endpoint.
+
+.. list-table:: Setup of the kept stage modules, slow corner, clock 1875 ps
+   :header-rows: 1
+
+   * - Endpoint group
+     - Endpoints
+     - Setup slack, WC
+   * - aGSI
+     - 2,391
+     - +733.1 ps
+   * - Pass 1 slot 0
+     - 133
+     - +59.4 ps
+   * - Pass 1 slot 1
+     - 133
+     - +70.7 ps
+   * - Pass 1 slot 2
+     - 133
+     - +111.5 ps
+   * - Pass 2 lanes (all 16)
+     - 8,544
+     - +260.4 ps
+   * - stage module, own registers
+     - 11,976
+     - +816.1 ps
+   * - stage outputs
+     - 620
+     - +1187.2 ps
 
 7. Layout
 =========

@@ -148,14 +148,21 @@ are reported without failing it. The open items are listed in the table.
        trees from simple cells.
    * - ``make synth`` has not run on the present RTL as a whole
      - The synthesis table of the Merak-TIADC Build and Check Flow, section
-       6.5, comes from one ``make synth`` at commit ``aa03c9c``. On the
-       present RTL every unit was mapped and timed at both corners by ``make
-       synth-unit`` and meets both, except the hold of ``mk_axis_out`` at its
-       macro write pins with ideal clocks (-1.4 ps), and the stage and glue
-       were mapped without timing (section 6.6). ``make synth-stage-sta`` and
-       ``make synth-glue-sta`` have not run on the present netlists. Before
-       the watchdog decision was taken from one sum, ``mk_guard`` gave
-       -46.4 ps of setup at the slow corner on paths from ``cfg_wdog_mult``.
+       6.5, comes from one ``make synth`` at commit ``aa03c9c``, and no
+       ``make synth`` has run as a whole since. Every netlist of the present
+       RTL has been timed by its own target instead (section 6.6). Every
+       unit was timed at both corners by ``make synth-unit``. The stage was
+       timed by ``make synth-stage-sta`` (+59.4 ps of setup at the slow
+       corner, and every kept module) and ``make synth-stage-hold`` (+36.7 ps
+       of hold at the fast corner). The glue was timed against the unit
+       boundaries by ``make synth-glue-sta`` (+1253.1 ps of setup, +21.7 ps
+       of hold). All of them meet both checks, except the hold of
+       ``mk_axis_out`` at its macro write pins with ideal clocks (-1.4 ps).
+       What has not run on the present RTL is ``make synth`` as one run,
+       with its steps side by side, so its wall-clock time and the step
+       times of its table are not measured. The limits of section 6.4 still
+       apply to all of it. Before the watchdog decision was taken from one
+       sum, ``mk_guard`` gave -46.4 ps of setup at the slow corner on paths from ``cfg_wdog_mult``.
        The old and new ``mk_guard_wdog`` were proved equivalent with eqy at
        induction depth 5, by a check that is not kept in the repository.
    * - Paths across unit boundaries are timed by budget only

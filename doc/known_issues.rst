@@ -162,9 +162,10 @@ are reported without failing it. The open items are listed in the table.
        with its steps side by side, so its wall-clock time and the step
        times of its table are not measured. The limits of section 6.4 still
        apply to all of it. Before the watchdog decision was taken from one
-       sum, ``mk_guard`` gave -46.4 ps of setup at the slow corner on paths from ``cfg_wdog_mult``.
-       The old and new ``mk_guard_wdog`` were proved equivalent with eqy at
-       induction depth 5, by a check that is not kept in the repository.
+       sum, ``mk_guard`` gave -46.4 ps of setup at the slow corner on paths
+       from ``cfg_wdog_mult``. The old and new ``mk_guard_wdog`` were proved
+       equivalent with eqy at induction depth 5, by a check that is not kept
+       in the repository.
    * - Paths across unit boundaries are timed by budget only
      - ``make synth`` times every unit against the port delays of
        ``syn/constraint.sdc`` and the glue of ``mk_top`` register to

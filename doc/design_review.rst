@@ -158,7 +158,9 @@ them.
      - high
      - phi squared and cubed are refreshed outside the loop, the loop closes
        in seven clocks and no sample is dropped in steady state. The
-       reference frequency rule keeps the phase step away from 0 and pi.
+       Merak-TIADC Estimator, section 10.1, asks for a reference whose phase
+       step stays away from 0 and pi, and the step is not checked in the
+       RTL (known issue).
      - Every ``mk_nlms`` run except ``mk_nlms.msigma`` (a busy skip at a
        constant Msigma of 7 fails the run), ``top.est_lms_switch``
        (``CNT_BUSY_SKIP`` zero at Msigma 7), ``top.target2_convergence``,

@@ -2310,11 +2310,26 @@ to 10, and the builds ran at most three at a time.
      - Verilator 904 s and 5.0 GB, C++ 266 s and 2.7 GB
      - exact match
      - exact match
-   * - ``stage.pass1_1``, ``stage.pass1_2``, ``stage.pass2``, ``stage.top``
-     - stage ``c36e7e5343``
-     - not run, no time left after the builds above
-     - not run
-     - not run
+   * - ``stage.pass1_1`` (102,119 cells in Pass 1 slot 1 of stage 1)
+     - stage ``c36e7e5343``, run at commit ``d666040``
+     - Verilator 376 s and 5.0 GB, C++ 197 s and 2.8 GB
+     - exact match
+     - exact match
+   * - ``stage.pass1_2`` (75,793 cells in Pass 1 slot 2 of stage 1)
+     - stage ``c36e7e5343``, run at commit ``d666040``
+     - Verilator 267 s and 4.1 GB, C++ 132 s and 2.9 GB
+     - exact match
+     - exact match
+   * - ``stage.pass2`` (94,155 cells in Pass 2 lane 0 of stage 1)
+     - stage ``c36e7e5343``, run at commit ``d666040``
+     - Verilator 282 s and 4.4 GB, C++ 150 s and 2.8 GB
+     - exact match
+     - exact match
+   * - ``stage.top`` (20,054 cells, own module of the stage in stage 1)
+     - stage ``c36e7e5343``, run at commit ``d666040``
+     - Verilator 338 s and 4.4 GB, C++ 201 s and 2.4 GB
+     - exact match
+     - exact match
 
 The notes below go with the table.
 

@@ -229,13 +229,13 @@ are reported without failing it. The open items are listed in the table.
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit
-       netlist, the glue, and the aGSI and Pass 1 slot 0 modules of the stage
-       (Merak-TIADC Build and Check Flow, section 11.4). The Pass 1 slot 1
-       and slot 2, Pass 2 lane and own modules of the present stage netlist
-       were not simulated. Slot 2, the Pass 2 lane and the own module matched
-       on the stage netlist of an earlier flow, whose stage sources differ
-       only in a constant of ``rtl/mk_defs.vh`` that the stage does not read,
-       and slot 1 has never been simulated at gate level.
+       netlist, the glue, and each part of the stage netlist in stage 1 (the
+       aGSI module, Pass 1 slots 0 to 2, the Pass 2 lane module in lane 0 and
+       the own module of the stage), one part at a time (Merak-TIADC Build
+       and Check Flow, section 11.4). The stage netlist is never simulated
+       whole. Each run keeps the other parts of stage 1, Pass 2 lanes 1 to 15
+       and stages 2 to 6 in RTL, and the stage parts run only these two
+       tests.
    * - ``make gate`` runs the timing model and never raises ``irq``
      - ``top.smoke`` and ``top.mode_change`` run the timing model, and
        ``top.smoke`` runs in manual mode, so the bandwidth table of

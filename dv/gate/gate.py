@@ -529,8 +529,6 @@ def command_sim(args):
         try:
             found = find_netlists(args, units)
             netlists = [path for unit, (path, _, _) in found.items() if unit not in STAGE_PARTS]
-            if STAGE_TOP in units:
-                netlists.append(found[STAGE_TOP][0])
             parts = [unit for unit in units if unit in STAGE_PARTS]
             replacements = []
             if STAGE_TOP in units:

@@ -85,7 +85,8 @@ been made says so.
 | Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | CI at `7fbdee1` |
 | CI time | aims at half an hour | 32 min at `0952f7e` and 40 min at `7fbdee1` on two cores, fresh clone, empty `HOME`, above the aim (known issue) | `.ci/run` (`make ci`) | Build and Check Flow, section 10.3 |
 | Synthesis, every unit and the stage, 1875 ps | full-size design synthesized and timed, failing paths fixed in the RTL | met in every unit, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 / +36.7 ps, 1 h 2 min and 6.2 GB peak | `make synth` | `aa03c9c`, Build and Check Flow, section 6.5 |
-| Synthesis, every unit of the present RTL | as above | met at both corners in every unit but `mk_axis_out`, least setup slack +2.5 ps (`mk_farrow_est`); `mk_axis_out` -1.4 ps of hold at the macro write pins with ideal clocks; stage mapped, not timed | `make synth-unit UNIT=<unit>`, `make synth-stage-netlist` | `0952f7e`, Build and Check Flow, section 6.6 |
+| Synthesis, every unit of the present RTL | as above | met at both corners in every unit but `mk_axis_out`, least setup slack +2.5 ps (`mk_farrow_est`); `mk_axis_out` -1.4 ps of hold at the macro write pins with ideal clocks | `make synth-unit UNIT=<unit>` | `0952f7e`, Build and Check Flow, section 6.6 |
+| Synthesis, stage and glue of the present RTL | as above | stage 1,983,885 cells at +59.4 / +36.7 ps, glue at +1253.1 / +21.7 ps, no failing endpoint | `make synth-stage-netlist`, `make synth-stage-sta`, `make synth-stage-hold`, `make synth-glue-sta` | `0952f7e`, Build and Check Flow, section 6.6 |
 | Layout, `mk_ingest` whole | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met, +958.1 / +27.6 ps, 0 DRC | `make pnr-unit RUN=mk_ingest` | `5f61dff`, before the reference configuration error |
 | Layout, `mk_ogcorr` whole | as above | met, +174.6 / +39.2 ps, 0 DRC | `make pnr-unit RUN=mk_ogcorr` | `4942a30` |
 | Layout, `mk_calsched` whole | as above | met, +163.7 / +2.2 ps, 0 DRC | `make pnr-unit RUN=mk_calsched` | `157ea5c`, before the reference configuration error |
@@ -96,12 +97,12 @@ been made says so.
 | Layout, `mk_axis_out` whole | as above | not met, two attempts on the earlier RTL missed hold at the macro write-data pins, two on the present RTL stopped in detailed routing (`DRT-0255`) | `make pnr-unit RUN=mk_axis_out` | Build and Check Flow, section 7.4 |
 | Layout, `mk_regs` whole | as above | met, +279.9 / +52.2 ps, 0 DRC | `make pnr-unit RUN=mk_regs` | `0952f7e` |
 | Layout, `mk_cos_lookup` (6.6 % of `mk_farrow_est`) | as above | met, +119.0 / +95.6 ps, 0 DRC | `make pnr-unit RUN=mk_cos_lookup` | `0952f7e` |
-| Layout, `mk_guard_wdog` | as above | not finished | `make pnr-unit RUN=mk_guard_wdog` | Build and Check Flow, section 7.5 |
+| Layout, `mk_guard_wdog` | as above | no result | `make pnr-unit RUN=mk_guard_wdog` | Build and Check Flow, section 7.5 |
 | Layout, `mk_nlms_loop` (1 of 3 in `mk_nlms`) | as above | not met in the first attempt, 0 DRC, hold +26.1 ps, setup -261.2 ps at 70 output ports timed at the unit-port budget, every register endpoint at +90.0 ps or more | `make pnr-unit RUN=mk_nlms_loop` | `0952f7e`, Build and Check Flow, section 7.4 |
 | Layout, `mk_nlms_norm` (1 of 3 in `mk_nlms`) | as above | met, +3.7 / +24.9 ps, 0 DRC | `make pnr-unit RUN=mk_nlms_norm` | `0952f7e` |
 | Layout, `mk_gsi_pass1_slot2` | as above | not run | `make pnr-unit RUN=mk_gsi_pass1_slot2` | Build and Check Flow, section 7.5 |
 | Layout, `mk_guard_oob`, `mk_gsi_pass1`, `mk_gsi_pass2`, `mk_gsi_agsi` (above 40,000 cells) | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
-| Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue | `make gate` | `0952f7e`, Build and Check Flow, section 11.4 |
+| Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue; `top.bandwidth` and `top.apb_read_timing` (`irq` raised and cleared) exact in every unit netlist but `mk_nlms` and in the glue; `top.soak` exact in `mk_farrow_est` and `mk_bweq` | `make gate` | `0952f7e` and `d666040`, Build and Check Flow, section 11.4 |
 | Gate level, stage aGSI and Pass 1 slot 0 | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, Build and Check Flow, section 11.4 |
 | Gate level, stage Pass 1 slots 1 and 2, Pass 2 lane, own module | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | `d666040`, RTL of `0952f7e`, Build and Check Flow, section 11.4 |
 | X-start, every unit netlist, the stage's own module and the glue wiring | started from X in Icarus, every control output known after reset | passed after resets of one and four edges, except `mk_nlms`, which fails with one edge on a bench that raises its slot valid earlier than `mk_top` can | `make gate-reset` | `0952f7e`, Build and Check Flow, section 11.4 |
@@ -143,9 +144,10 @@ that its synthesis keeps: Pass 1 slots 0 and 2, one Pass 2 lane, and aGSI at
 three slots and at one. Every run synthesizes its RTL again, and the logic of
 a unit outside its modules has no layout (Build and Check Flow, section 7).
 
-`make gate` runs `top.smoke` and `top.mode_change` with the netlists of one
-or a few units in an otherwise RTL design, and with one kept module of the
-stage netlist at a time in stage 1, and compares every beat with the model.
+`make gate` runs `top.smoke`, `top.mode_change`, `top.bandwidth` and
+`top.apb_read_timing` with the netlists of one or a few units in an otherwise
+RTL design, and with one kept module of the stage netlist at a time in stage
+1, and compares every beat with the model.
 `make gate-reset` starts each unit netlist alone from X in Icarus and checks
 the wiring of the glue (Build and Check Flow, section 11). Both run outside
 CI.

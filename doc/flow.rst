@@ -2681,6 +2681,12 @@ a test compared the same records, which the first row gives.
      - exact match, 14.5 s and 16.1 s
      - exact match, 55.4 s
      - exact match, 26.3 s
+   * - ``stage.top``
+     - stage ``c36e7e5343``
+     - 20,054 cells, Verilator 223 s and 2.7 GB, C++ 189 s and 2.4 GB
+     - exact match, 10.4 s and 9.5 s
+     - exact match, 36.8 s
+     - exact match, 14.8 s
 
 The notes below go with the table.
 
@@ -2718,6 +2724,14 @@ The notes below go with the table.
   228 s. The checks took the rest.
 * Verilator took 487 s on ``mk_bweq`` here against 2,136 s in the table
   above, on the same netlist. The cause was not looked into.
+* The ``stage.top`` run of the first table read the whole stage netlist
+  into its build besides the own module, because ``gate.py`` named the
+  netlist twice and took it out once. Verilator keeps the first of two
+  definitions of a module, so the own module and the RTL stand-ins were in
+  force, and the build reported six duplicate-module warnings. ``gate.py``
+  now names the netlist only through the own module, and the ``stage.top``
+  row of this table is the run after that change, without the warnings and
+  at 2.7 GB against 4.4 GB.
 
 The table below holds the runs of an earlier flow. They were measured by
 ``make gate`` and ``make gate-reset`` on the netlists of one ``make synth``

@@ -256,19 +256,18 @@ are reported without failing it. The open items are listed in the table.
        the own module of the stage), one part at a time (Merak-TIADC Build
        and Check Flow, section 11.4). The stage netlist is never simulated
        whole. Each run keeps the other parts of stage 1, Pass 2 lanes 1 to 15
-       and stages 2 to 6 in RTL, and the stage parts run only these two
-       tests.
-   * - The ``mk_nlms`` netlist and the stage parts have run only the timing
-       model at gate level
+       and stages 2 to 6 in RTL.
+   * - The ``mk_nlms`` netlist and the kept modules of the stage have run
+       only the timing model at gate level
      - ``make gate`` runs ``top.bandwidth``, which takes the bandwidth
        model in auto mode, and ``top.apb_read_timing``, which raises ``irq``
        and clears it, besides ``top.smoke`` and ``top.mode_change``. All four
        matched the model exactly on the glue and every unit netlist other
-       than ``mk_nlms``, and ``top.soak``, the one test in which the
+       than ``mk_nlms`` and on the own module of the stage, and ``top.soak``, the one test in which the
        window-invalid term of ``mk_bweq`` reaches a beat on its own, matched
        on ``mk_farrow_est`` and ``mk_bweq`` (Merak-TIADC Build and Check
-       Flow, section 11.4). The ``mk_nlms`` netlist and the parts of the
-       stage netlist ran only ``top.smoke`` and ``top.mode_change``, in
+       Flow, section 11.4). The ``mk_nlms`` netlist and the kept modules of
+       the stage netlist ran only ``top.smoke`` and ``top.mode_change``, in
        which the timing model is in force and ``irq`` stays low, so they have
        not been simulated in the bandwidth model or with ``irq`` high.
    * - The X-start check of ``mk_nlms`` fails with a reset of one edge

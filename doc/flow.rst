@@ -254,18 +254,64 @@ make command line, or the test line's own seed plusarg) and
 passes only if the simulator exits 0, its log has a line containing
 ``TEST PASSED`` and no line contains ``TEST FAILED`` or ``%Error``. A
 top-level run that passes is then compared with the bit-accurate model by
-``dv/tb/check.py`` and fails unless it prints ``TEST PASSED``. A failing run
-is not compared. A build error fails every run of its testbench. In ``make
-test`` a build is stopped after 3600 s and a run after 900 s, and either then
-fails.
+``dv/tb/check.py`` and fails unless it prints ``TEST PASSED``. A build error
+fails every run of its testbench. In ``make test`` a build is stopped after
+3600 s, a run after 900 s and ``check.py`` after 1800 s, and each then fails.
+
+When the testbench misses a figure of the requirements it prints a line that
+begins with ``TARGET MISSED``, counts the miss as an error and notes it in
+``meta.txt`` as a ``missed`` line. The mean-square parameter error of
+``top.target2_convergence`` and of the ``top.est_*`` convergence runs is
+measured this way. A top-level run that fails with such a line is also
+compared by ``check.py``, provided the simulator exited 0 and no line contains
+``%Error``. Any other failing run is not compared. ``check.py`` reports the two
+kinds of failure apart, as the table below gives.
+
+.. list-table:: Results of dv/tb/check.py
+   :header-rows: 1
+
+   * - Exit
+     - Output
+     - Run
+   * - 0
+     - ``TEST PASSED``
+     - equals the model in every record, and every figure is met
+   * - 3
+     - ``TARGET MISSED <reasons>``, then ``TEST FAILED <reasons>``
+     - equals the model in every record, and fails only on target figures
+   * - 1
+     - ``TEST FAILED <reasons>``
+     - any other failure, for example a record that differs from the model, a
+       testbench error that is not a noted miss, a missing or unreadable
+       output file, a missing measurement or a crash of the checker
+
+The target figures of the second row are the SNDR within 1 dB of the
+double-precision model (targets 1 and 3), the interleave spur below -80 dBFS
+(target 1), the parameter move of at most 1e-3 (target 3) and the mean-square
+parameter error below 1e-6 noted by the testbench. A noted miss counts as such
+only when every error of the testbench is a noted miss and the figure's own
+note in ``meta.txt`` (``target2`` or ``convergence``) is at or above 1e-6. A
+run whose error count or notes disagree fails as in the third row.
+``scripts/run_tests.py`` takes exit 3 as a missed target only together with
+its ``TARGET MISSED`` line and a single ``TEST FAILED`` line, and such a test
+fails with the kind ``target`` in ``results.json``.
 
 Known failures are listed in ``dv/known_failures.txt``, one
-``<test name> <reason>`` a line. They still run. A listed test that fails is
-reported as XFAIL and a listed test that passes as XPASS, and neither fails the
-target. Any other failure does. The last line of the output is
-``N passed, N failed``, where failed includes the XFAIL runs. Logs are in
-``build/ci/test/<unit>/`` and the results of the last run in
-``build/ci/test/results.json``.
+``<test name> <reason>`` a line. They still run. A listed test is reported as
+XFAIL only when it fails with the kind ``target``, so only a top-level run
+that equals the model can be a known failure. A listed test that fails in any
+other way, by a record that differs from the model, another error, a crash, a
+timeout, a missing output or a build error, is reported as FAIL and fails the
+target, as does every failure of a test that is not listed. A listed test that
+passes is reported as XPASS and does not fail the target. The last line of
+the output is ``N passed, N failed``, where failed includes the XFAIL runs.
+Logs are in ``build/ci/test/<unit>/``, with the output of ``check.py`` in
+``<run>.check.log``, and the results of the last run in
+``build/ci/test/results.json``, whose ``xfail`` field marks the XFAIL runs.
+``dv/model/tests/test_known_failures.py`` checks these rules in ``make test``
+on a run folder made by the model, with one output beat changed, with error
+counts and notes that disagree, and through ``run_sim`` with a stand-in
+simulator that ends normally, crashes or times out.
 
 4.1 Scheduling and Coverage Build
 ---------------------------------
@@ -287,7 +333,7 @@ design reads, and section 10.2 gives the runs that were compared with a
 plain build.
 ``make coverage`` then calls ``scripts/coverage.py --from build/ci/test``,
 which takes those runs only if every unit and top-level test ran with
-coverage, none failed other than a known failure, and no file under ``rtl/``
+coverage, none failed other than an XFAIL run, and no file under ``rtl/``
 or ``dv/`` and no ``scripts/run_tests.py`` is newer than the results.
 Otherwise it says why and runs the suite itself in ``build/coverage``.
 

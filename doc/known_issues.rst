@@ -119,14 +119,6 @@ are reported without failing it. The open items are listed in the table.
      - Test and coverage share one build. The unit run logs of the plain and
        the instrumented builds were compared and are the same, but no
        top-level run was compared between them.
-   * - ``make test`` compares only passing top-level runs with the model
-     - ``scripts/run_tests.py`` runs ``dv/tb/check.py`` only after a run has
-       passed, so the thirteen known failures are reported as XFAIL without
-       the comparison, and a known failure that also departed from the model
-       would not be seen. ``check.py`` was run on the outputs of the thirteen
-       failing runs of the ``.ci/run`` at ``7fbdee1``, outside the make
-       targets. Each matched the model exactly (11,256 records) and failed
-       only on the error of its own target figure.
    * - Continuous integration takes longer than the half hour it aims at
      - ``.ci/run`` on a fresh clone took 32 min at ``0952f7e`` and 40 min at
        ``7fbdee1`` on two cores, and 37 min at ``de623b8`` on eight cores, each

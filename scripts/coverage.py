@@ -93,7 +93,7 @@ def earlier_runs(folder, select):
             return None, f"{test.name} did not run"
         if entry.get("coverage") is None:
             return None, f"{test.name} ran without coverage"
-        if entry["status"] != "PASS" and not entry["known"]:
+        if entry["status"] != "PASS" and not entry.get("xfail"):
             return None, f"{test.name} failed"
         test.log = ROOT / entry["log"] if entry["log"] else None
         runs.append((test.group, test))

@@ -171,7 +171,7 @@ def main():
                 status, kind, seconds, log = run_test(tree, test, args.seed, args.timeout)
                 if status == "PASS":
                     result, detail = "survived", f"{seconds:.0f} s"
-                elif status == "FAIL" and kind in ("run", "check"):
+                elif status == "FAIL" and kind in ("run", "check", "target"):
                     result, detail = "killed", f"{seconds:.0f} s"
                 elif kind == "timeout":
                     result, detail = "timeout", f"no kill, see {log}"

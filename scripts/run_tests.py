@@ -45,6 +45,12 @@ UNIT_MAKE_FLAGS = ["OPT_FAST=-O0"]
 PASS_MARK = "TEST PASSED"
 FAIL_MARKS = ("TEST FAILED", "%Error")
 
+# The testbench prints TARGET_MARK for each missed figure of the requirements.
+# check.py prints it, and exits with CHECK_TARGET_EXIT, when the run equals the
+# model and fails on such figures alone.
+TARGET_MARK = "TARGET MISSED"
+CHECK_TARGET_EXIT = 3
+
 
 # -----------------------------------------------------------------------------
 # Test collection
@@ -313,10 +319,17 @@ def run_sim(group, test, build, seed, timeout, python=sys.executable, coverage=F
     text = test.log.read_text(errors="replace").splitlines()
     passed = any(PASS_MARK in line for line in text)
     failed = [line.strip() for line in text if any(mark in line for mark in FAIL_MARKS)]
+    missed = any(line.startswith(TARGET_MARK) for line in text)
     if code is None:
         fail(test, "timeout", f"timed out after {timeout} s")
     elif failed:
         fail(test, "run", failed[0][:160])
+
+        # A run that ended normally and failed a target figure is still
+        # compared, because only a run equal to the model may count as XFAIL.
+        ended = not any("%Error" in line for line in text)
+        if missed and ended and code == 0:
+            check_run(group, test, directory / run_name, python, missed=True)
     elif code != 0:
         fail(test, "run", f"exit {code}: {last_line(test.log)[:160]}")
     elif not passed:
@@ -326,24 +339,48 @@ def run_sim(group, test, build, seed, timeout, python=sys.executable, coverage=F
         check_run(group, test, directory / run_name, python)
 
 
-def check_run(group, test, run_dir, python):
-    """Compare a top-level run with the bit-accurate model through dv/tb/check.py."""
+def check_run(group, test, run_dir, python, missed=False):
+    """Compare a top-level run with the bit-accurate model through dv/tb/check.py.
+
+    missed is set for a run whose testbench failed on a target figure. The
+    test fails with kind "target" only when check.py finds the run equal to
+    the model and reports target figures as its only failures, and with kind
+    "check" otherwise.
+    """
     checker = group.directory / "check.py"
-    if group.name != "top" or not checker.is_file():
+    if group.name != "top":
+        return
+    if not checker.is_file():
+        fail(test, "check", f"{rel(checker)} is missing")
         return
     log = run_dir.parent / f"{run_dir.name}.check.log"
     code, seconds = run_command([python, checker.relative_to(ROOT), run_dir], log, 1800)
     test.seconds += seconds
-    text = log.read_text(errors="replace").splitlines()
-    failed = [line.strip() for line in text if "TEST FAILED" in line]
+    kind, detail = check_result(code, log.read_text(errors="replace"))
+    if kind == "pass" and missed:
+        fail(test, "check", f"testbench missed a target figure, check.py passed: {rel(log)}")
+    elif kind != "pass":
+        fail(test, kind, detail)
+
+
+def check_result(code, text):
+    """Classify check.py's exit code and output as ("pass" | "target" | "check", detail)."""
+    lines = [line.strip() for line in text.splitlines()]
+    failed = [line for line in lines if "TEST FAILED" in line]
+    missed = [line for line in lines if line.startswith(TARGET_MARK)]
+    passed = any(PASS_MARK in line for line in lines)
+    last = next((line for line in reversed(lines) if line), "")
     if code is None:
-        fail(test, "check", "check.py timed out")
-    elif failed:
-        fail(test, "check", failed[0][:160])
-    elif code != 0:
-        fail(test, "check", f"check.py exit {code}: {last_line(log)[:160]}")
-    elif not any(PASS_MARK in line for line in text):
-        fail(test, "check", f"check.py printed no '{PASS_MARK}' line")
+        return "check", "check.py timed out"
+    if code == 0 and passed and not failed and not missed:
+        return "pass", ""
+    if code == CHECK_TARGET_EXIT and len(failed) == 1 and missed and not passed:
+        return "target", missed[0][:160]
+    if failed:
+        return "check", failed[0][:160]
+    if code != 0:
+        return "check", f"check.py exit {code}: {last[:160]}"
+    return "check", f"check.py printed no '{PASS_MARK}' line"
 
 
 # -----------------------------------------------------------------------------
@@ -467,8 +504,8 @@ def main():
     # Summary in collection order
     passed = sum(1 for t in tests if t.status == "PASS")
     failed = len(tests) - passed
-    unexpected = [t for t in tests if t.status == "FAIL" and t.name not in known]
-    xfail = sum(1 for t in tests if t.status == "FAIL" and t.name in known)
+    unexpected = [t for t in tests if t.status == "FAIL" and not expected_failure(t, known)]
+    xfail = sum(1 for t in tests if expected_failure(t, known))
     xpass = sum(1 for t in tests if t.status == "PASS" and t.name in known)
     names = {t.name for g in groups for t in g.tests}
     for name in sorted(set(known) - names):
@@ -479,6 +516,7 @@ def main():
     results = {}
     for test in tests:
         entry = {"status": test.status, "kind": test.kind, "known": test.name in known,
+                 "xfail": expected_failure(test, known),
                  "seconds": round(test.seconds, 1), "detail": test.detail,
                  "log": str(rel(test.log)) if test.log else ""}
         if args.coverage and test.group.kind == "sim":
@@ -494,11 +532,16 @@ def main():
     return 1 if unexpected else 0
 
 
+def expected_failure(test, known):
+    """A listed test counts as XFAIL only when it equals the model and missed a target figure."""
+    return test.status == "FAIL" and test.name in known and test.kind == "target"
+
+
 def report_line(test, known):
     if test.status == "PASS":
         label = "XPASS" if test.name in known else "PASS"
     else:
-        label = "XFAIL" if test.name in known else "FAIL"
+        label = "XFAIL" if expected_failure(test, known) else "FAIL"
     line = f"{label:6} {test.name:40} {test.seconds:7.1f} s  {test.detail}"
     if test.status == "FAIL" and test.log:
         line += f"  [{rel(test.log)}]"

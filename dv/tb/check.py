@@ -8,7 +8,9 @@ Replays <run_dir>/timeline.txt through the bit-accurate model and compares
 the expectation with <run_dir>/observed.txt record by record. For target
 tests it also measures SNDR and interleave spurs on the observed beats and
 compares them with the double-precision model run on the same 12-bit codes.
-Prints TEST PASSED or TEST FAILED <reason>.
+Prints TEST PASSED (exit 0) or TEST FAILED <reasons>. A run that equals the
+model and fails only on figures of the requirements also prints TARGET MISSED
+<reasons> and exits with TARGET_EXIT, any other failure exits with 1.
 """
 
 import argparse
@@ -51,6 +53,9 @@ TARGET_TESTS = {"target1_accuracy": "1", "target3_robustness": "3"}
 FFT_POINTS = 65536
 EVENT_SAMPLES = {"burst": 1000, "tone": 5000}
 REPLACED_SHARE = 0.01
+# Figures the testbench measures and notes in meta.txt, with their limits
+FIGURE_NOTES = {"target2": 1e-6, "convergence": 1e-6}
+TARGET_EXIT = 3
 
 
 class CheckError(Exception):
@@ -64,13 +69,15 @@ def read_meta(run_dir):
     path = run_dir / "meta.txt"
     if not path.is_file():
         raise CheckError(f"{path} is missing")
-    meta = {"event": [], "spoiled": set()}
+    meta = {"event": [], "spoiled": set(), "missed": []}
     for line in path.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
         key, _, value = line.partition(" ")
         if key == "event":
             meta["event"].append(value.split())
+        elif key == "missed":
+            meta["missed"].append(value.strip())
         elif key == "spoiled":
             meta["spoiled"].add(int(value, 16))
         else:
@@ -620,8 +627,9 @@ def replacement_report(meta, obs, trace, tuser, ovr_rejected):
 
 
 def robustness(run_dir, meta, obs, traces):
-    """Returns a list of failure reasons."""
+    """Returns the failure reasons, and the missed figures apart."""
     failures = []
+    missed = []
     trace = traces[-1]
     start = trace["start"]
     latency = int(meta["latency"])
@@ -645,7 +653,7 @@ def robustness(run_dir, meta, obs, traces):
           f"mean of its last {SETTLED_CYCLES} cycles; largest move from the state of the "
           f"reference cycle {snapshot.max():.3e}")
     if worst > MOVE_LIMIT:
-        failures.append(f"parameter move {worst:.3e} above {MOVE_LIMIT:.0e}")
+        missed.append(f"parameter move {worst:.3e} above {MOVE_LIMIT:.0e}")
 
     # Aligned input, reserved lanes and the rejections the specification requires
     _, valid, ovr, apb_writes, resets = read_timeline(run_dir / "timeline.txt")
@@ -703,7 +711,7 @@ def robustness(run_dir, meta, obs, traces):
           f"{len(trace['rollbacks'])} rollbacks")
     if divergences:
         failures.append(f"{divergences} watchdog divergences")
-    return failures
+    return failures, missed
 
 
 # -----------------------------------------------------------------------------
@@ -742,11 +750,37 @@ def required_measurements(meta):
     return failures
 
 
-def check(run_dir, python):
-    meta = read_meta(run_dir)
+def testbench_misses(meta):
+    """Failures of the testbench's error count, and its missed figures.
+
+    Every error of the testbench is a failure of the run unless the testbench
+    noted it as a missed figure and the figure's own note in meta.txt is at or
+    above its limit.
+    """
+    errors = int(meta["errors"])
+    missed = meta["missed"]
+    measured = []
+    for key, limit in FIGURE_NOTES.items():
+        if key in meta:
+            values = [float(value) for value in meta[key].split()]
+            if max(values) >= limit:
+                measured.append(f"{key} {max(values):.3e} not below {limit:.0e}")
+    if errors == 0 and not missed:
+        return [], []
+    if len(missed) > errors or len(missed) != len(measured):
+        return [f"simulation reported {errors} errors, {len(missed)} of them missed figures, "
+                f"and the figure notes show {len(measured)} missed"], []
     failures = []
-    if int(meta["errors"]) != 0:
-        failures.append(f"simulation reported {meta['errors']} errors")
+    if errors > len(missed):
+        failures.append(f"simulation reported {errors} errors, {errors - len(missed)} of them "
+                        "not a missed figure")
+    return failures, [f"testbench: {text} ({figure})" for text, figure in zip(missed, measured)]
+
+
+def check(run_dir, python):
+    """Returns the failure reasons of the run and its missed figures."""
+    meta = read_meta(run_dir)
+    failures, missed = testbench_misses(meta)
     failures += required_measurements(meta)
 
     trace_path = run_dir / "trace.json" if meta.get("target") == "3" else None
@@ -768,10 +802,13 @@ def check(run_dir, python):
         failures.append("irq compared in no cycle")
 
     if "metrics_from" in meta:
-        failures += target_metrics(run_dir, meta, observed)
+        missed += target_metrics(run_dir, meta, observed)
     if trace_path is not None:
-        failures += robustness(run_dir, meta, observed, json.loads(trace_path.read_text()))
-    return failures
+        robustness_failures, robustness_missed = robustness(
+            run_dir, meta, observed, json.loads(trace_path.read_text()))
+        failures += robustness_failures
+        missed += robustness_missed
+    return failures, missed
 
 
 def main(argv=None):
@@ -780,14 +817,18 @@ def main(argv=None):
     parser.add_argument("--python", default=sys.executable, help="Python of the project venv")
     args = parser.parse_args(argv)
     try:
-        failures = check(args.run_dir.resolve(), args.python)
+        failures, missed = check(args.run_dir.resolve(), args.python)
     except CheckError as exc:
-        failures = [str(exc)]
+        failures, missed = [str(exc)], []
     except Exception as exc:  # a crash of the checker is a failure, never a pass
-        failures = [f"checker crashed: {type(exc).__name__}: {exc}"]
+        failures, missed = [f"checker crashed: {type(exc).__name__}: {exc}"], []
     if failures:
-        print("TEST FAILED " + "; ".join(failures))
+        print("TEST FAILED " + "; ".join(failures + missed))
         return 1
+    if missed:
+        print("TARGET MISSED " + "; ".join(missed))
+        print("TEST FAILED " + "; ".join(missed))
+        return TARGET_EXIT
     print("TEST PASSED")
     return 0
 

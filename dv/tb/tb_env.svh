@@ -129,6 +129,14 @@ class tb_env;
     if (errors == 30) $display("ERROR further errors are counted, not printed");
   endfunction
 
+  // A missed figure of the requirements also goes to meta.txt, so that
+  // check.py can tell it from a fault of the run.
+  function void miss_target(string text);
+    rec.note($sformatf("missed %s", text));
+    $display("TARGET MISSED cycle %0d: %s", cycle, text);
+    error(text);
+  endfunction
+
   function void flush_issues();
     while (issues.size() != 0) error(issues.pop_front());
   endfunction

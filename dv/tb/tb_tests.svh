@@ -843,7 +843,7 @@ task automatic test_target2_convergence();
            sum_a, sum_b, sum_p);
   env.rec.note($sformatf("target2 %.6e %.6e %.6e", sum_a, sum_b, sum_p));
   if (sum_a >= 1.0e-6 || sum_b >= 1.0e-6 || sum_p >= 1.0e-6)
-    env.error("target 2 missed: mean-square parameter error not below 1e-6");
+    env.miss_target("target 2 missed: mean-square parameter error not below 1e-6");
   finish();
 endtask
 

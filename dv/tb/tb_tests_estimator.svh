@@ -94,7 +94,7 @@ task automatic test_est_convergence();
            sum_a, sum_b, sum_p);
   env.rec.note($sformatf("convergence %.6e %.6e %.6e", sum_a, sum_b, sum_p));
   if (sum_a >= 1.0e-6 || sum_b >= 1.0e-6 || sum_p >= 1.0e-6)
-    env.error("convergence: mean-square parameter error not below 1e-6");
+    env.miss_target("convergence: mean-square parameter error not below 1e-6");
   finish();
 endtask
 

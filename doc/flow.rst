@@ -1425,6 +1425,16 @@ synthesis to the final report. The table is the reStructuredText output of
      - 0
      - 1 h 29 min, 15.3 GB
      - met
+   * - ``mk_gsi_pass1_slot2``
+     - ``mk_gsi_stage``
+     - ``mk_gsi_pass1``, Pass 1 slot 2, 1 of 3, 2.0 % of 1,983,885 cells, LOW_LANE=14 HALF=51 SPAN=104
+     - 39,483
+     - 54,941
+     - -190.2 ps
+     - +35.3 ps
+     - 0
+     - 1 h 38 min, 12.6 GB
+     - missed, setup at 74 endpoints from input ports
 
 Every net of these runs is routed, and the SDC that the flow wrote at the end
 holds a minimum and a maximum delay on every port. The other two corner
@@ -1563,6 +1573,22 @@ repaired hold with 2,224 buffers. Detailed routing needed seven iterations
 (7,904, 671, 329, 6, 1, 1 and 0 violations) and peaked at 15.3 GB with four
 threads, beside the two-core CI run and gate-level builds. Setup slack at the
 fast corner and hold slack at the slow corner are +739.6 ps and +54.0 ps.
+
+``mk_gsi_pass1_slot2`` is the first attempt at a Pass 1 slot. It ran on a
+copy of the tree at commit ``d666040`` with four threads, beside gate-level
+builds and other layout steps at a load average of 7 to 8. Detailed routing
+needed five iterations (4,614, 332, 174, 4 and 0 violations) and peaked at
+12.6 GB, and the clock tree step inserted 40 hold buffers. Hold is met at
+both corners (+35.3 ps fast, +48.6 ps slow), and setup at the fast corner
+(+592.1 ps). Setup fails at the slow corner at 74 endpoints, worst -190.2 ps
+on the path from the input port ``s_lane[0]`` to ``filter_i.sum_reg[24]``,
+which takes the 562.5 ps input budget of ``syn/constraint.sdc``. In the
+stage the slot's inputs come from the stage's own logic, and the timing of
+the whole stage netlist (section 6.6) meets the slot 2 group with
++111.5 ps. The module has 39,483 cells after synthesis and 54,941 after
+layout, the growth coming from the timing repair of these input paths. A
+second attempt needs the port budget of section 7.2.1 taken from the stage
+netlist, and has not been made.
 
 ``mk_axis_out`` does not complete after two attempts. Its FIFO RAM takes the
 write data straight from the ports ``s_out_data`` and ``s_out_tag``, whose

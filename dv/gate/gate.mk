@@ -26,6 +26,8 @@ GATE_TESTS    ?= smoke mode_change
 GATE_NETLISTS ?=
 # Reset lengths of make gate-reset, one run of each netlist for each
 GATE_RESET_CYCLES ?= 1 4
+# Port roles of gate-reset and gate-reset-break
+GATE_RESET_PORTS ?= dv/gate/reset_ports.txt
 # Rows of dv/gate/reset_breaks.txt that gate-reset-break runs, or all
 GATE_BREAKS   ?= all
 
@@ -56,16 +58,18 @@ gate: $(VENV_STAMP)
 # data after reset, control outputs known in every cycle
 gate-reset:
 	@$(call require_tools,iverilog vvp)
-	@$(call require_files,$(GATE_SCRIPT) dv/gate/tb_gate_reset.v dv/gate/reset_ports.txt)
+	@$(call require_files,$(GATE_SCRIPT) dv/gate/tb_gate_reset.v $(GATE_RESET_PORTS))
 	@$(call gate_state)
 	$(TIME) $(PYTHON) $(GATE_SCRIPT) reset $(GATE_ARGS) --units '$(GATE_RESET_UNITS)' \
+	  --ports $(GATE_RESET_PORTS) \
 	  --reset-cycles '$(GATE_RESET_CYCLES)' --seed $(SEED)
 
 # The reset check on scratch netlists, each with one reset taken out, must fail.
 gate-reset-break:
 	@$(call require_tools,iverilog vvp)
-	@$(call require_files,$(GATE_SCRIPT) dv/gate/tb_gate_reset.v dv/gate/reset_ports.txt \
+	@$(call require_files,$(GATE_SCRIPT) dv/gate/tb_gate_reset.v $(GATE_RESET_PORTS) \
 	  dv/gate/reset_breaks.txt)
 	@$(call gate_state)
 	$(TIME) $(PYTHON) $(GATE_SCRIPT) break $(GATE_ARGS) --breaks '$(GATE_BREAKS)' \
+	  --ports $(GATE_RESET_PORTS) \
 	  --reset-cycles '$(GATE_RESET_CYCLES)' --seed $(SEED)

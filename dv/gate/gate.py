@@ -621,6 +621,7 @@ class Role:
     when: str = None
     values: tuple = None
     start: int = None
+    hold: int = None
     reason: str = ""
     line: int = 0
 
@@ -691,6 +692,11 @@ def read_roles():
                 elif VALUES.match(word) and role == "config":
                     low, high, step = VALUES.match(word).groups()
                     row.values = (int(low), int(high), int(step or 1))
+                elif word == "low" and rest and role == "valid":
+                    count = rest.pop(0)
+                    if not count.isdigit() or int(count) < 1:
+                        raise GateError(f"{where}: low takes a number of cycles, not {count!r}")
+                    row.hold = int(count)
                 else:
                     raise GateError(f"{where}: cannot read {word!r}")
         else:
@@ -710,6 +716,9 @@ def read_roles():
         for row in rows:
             if row.role == "sample" and row.source == "top":
                 raise GateError(f"{unit}.{row.port}: a sample row names a unit output")
+            if row.hold is not None and row.source == "top":
+                raise GateError(f"{unit}.{row.port}: a valid held low after reset names the "
+                                f"unit output whose run checks the hold")
             if row.source in (None, "top"):
                 continue
             source = re.fullmatch(r"(\w+)\.(\w+(?:\[\d+(?::\d+)?\])?)", row.source)
@@ -723,6 +732,24 @@ def read_roles():
             elif not covered(source.group(1), name, bits, row.when is not None):
                 raise GateError(f"{unit}.{row.port}: source {row.source} is not a checked output")
     return roles, cycles
+
+
+def held_outputs(roles, unit):
+    """[(target, cycles, consumer)] of the outputs of a unit that feed a valid held low.
+
+    A valid row with low <N> holds its input low for N cycles after reset, so
+    the run of the unit that drives it must find the output low in those
+    cycles.
+    """
+    held = []
+    for consumer, rows in roles.items():
+        for row in rows:
+            if row.hold is None:
+                continue
+            name, port = row.source.split(".", 1)
+            if name == unit:
+                held.append((port, row.hold, f"{consumer}.{row.target()}"))
+    return held
 
 
 def register_map():
@@ -904,10 +931,17 @@ def apb_include(declared):
     return lines
 
 
-def unit_include(unit, ports, rows, flops):
+def unit_include(unit, ports, rows, flops, holds=()):
     """Text of gate_unit.vh: port nets, the instance and the drive and probe tasks."""
     check_coverage(unit, ports, rows)
     declared = {name: (direction, msb, lsb) for direction, name, msb, lsb in ports}
+    for target, _, consumer in holds:
+        name, msb, _ = parse_port(target, consumer)
+        if name not in declared or declared[name][0] != "output":
+            raise GateError(f"{consumer} is held low after reset, but {unit} has no output {name}")
+        _, high, low = declared[name]
+        if msb is not None and msb > (abs(high - low) if high is not None else 0):
+            raise GateError(f"{consumer}: {target} is outside the port of {unit}")
 
     def width_of(name):
         _, msb, lsb = declared[name]
@@ -961,7 +995,8 @@ def unit_include(unit, ports, rows, flops):
             idle = unknown if top else f"{{{size}{{1'b0}}}}"
             chance = "($random(seed) & 3) != 0" if row.role == "valid" else \
                 "cycle >= QUIET_CYCLES && ($random(seed) & 31) == 0"
-            held = "phase == PHASE_RESET" if top else "phase == PHASE_RESET || cycle == 0"
+            held = "phase == PHASE_RESET" if top else \
+                f"phase == PHASE_RESET || cycle < {row.hold or 1}"
             lines.append(f"        if ({held}) {target} = {idle};")
             for index, bit in enumerate(row.bits(width_of(row.port))):
                 single = f"{row.port}[{bit}]" if declared[row.port][1] is not None else row.port
@@ -999,9 +1034,13 @@ def unit_include(unit, ports, rows, flops):
             continue
         for group, valid in groups(row, width_of(row.port), when_width(row)):
             probes.append(f'      if ({valid} === 1\'b1) probe("{group}", ^{group});')
-    lines.append(f"  localparam integer PROBES = {len(probes)};\n")
+    lines.append(f"  localparam integer PROBES = {len(probes)};")
+    lines.append(f"  localparam integer HOLD_CYCLES = {max([0] + [n for _, n, _ in holds])};\n")
     lines.append("  task probe_all;\n    begin")
     lines += probes
+    for target, cycles, consumer in holds:
+        lines.append(f'      if (cycle >= 0 && cycle < {cycles}) '
+                     f'hold_probe("{target}", "{consumer}", {cycles}, |{target});')
     if uses_apb:
         lines.append("      if (cycle >= 0) apb_sample;")
     lines.append("    end\n  endtask\n")
@@ -1035,7 +1074,8 @@ def reset_run(args, name, unit, netlist):
     except SystemExit as error:
         return "FAIL", str(error), 0.0
     flops = reset_flops(netlist.read_text(errors="replace"), unit)
-    (directory / "gate_unit.vh").write_text(unit_include(unit, ports, rows, flops))
+    holds = held_outputs(roles, unit)
+    (directory / "gate_unit.vh").write_text(unit_include(unit, ports, rows, flops, holds))
     sources = cell_models(args) + [str(MACRO_MODEL), str(netlist), str(RESET_BENCH)]
     command_file = directory / "files.f"
     write_list(command_file, [f"+incdir+{directory}"] + sources, f"X-start reset bench, {name}")
@@ -1559,6 +1599,7 @@ def command_break(args):
 # Main
 # -----------------------------------------------------------------------------
 def main():
+    global PORT_ROLES
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("command", choices=["sim", "reset", "break"])
@@ -1585,6 +1626,8 @@ def main():
                         help="reset: clocks with rst_n low, one run for each")
     parser.add_argument("--check-cycles", type=int, default=0,
                         help="reset: clocks checked after reset, in place of the cycles rows")
+    parser.add_argument("--ports", default=str(PORT_ROLES),
+                        help="reset, break: port roles in place of dv/gate/reset_ports.txt")
     parser.add_argument("--breaks", default="all",
                         help="break: names of dv/gate/reset_breaks.txt rows, or all")
     args = parser.parse_args()
@@ -1593,6 +1636,7 @@ def main():
     args.syn = (ROOT / args.syn).resolve()
     args.state = (ROOT / args.state).resolve() if args.state else None
     args.cells = Path(args.cells)
+    PORT_ROLES = (ROOT / args.ports).resolve()
     args.batches = [item.split("+") for item in re.split(r"[,\s]+", args.units) if item]
     args.units = [unit for batch in args.batches for unit in batch]
     args.tests = [t for t in re.split(r"[,\s]+", args.tests) if t]

@@ -25,6 +25,7 @@ module tb_gate_reset;
   integer errors;
   integer reports;
   integer unknown_probes;
+  integer hold_samples;
   integer cycle;
 
   // ---------------------------------------------------------------------------
@@ -44,6 +45,29 @@ module tb_gate_reset;
             $display("ERROR: %0s unknown in cycle %0d after reset", name, cycle);
             reports = reports + 1;
           end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Hold of an output that another unit takes as a late valid
+  // ---------------------------------------------------------------------------
+  // The consumer's row holds its valid input low for the first cycles after
+  // reset, so the output must be exactly 0 there, neither high nor unknown.
+  task hold_probe;
+    input [8*160-1:0] name;
+    input [8*160-1:0] consumer;
+    input integer cycles;
+    input any_high;
+    begin
+      hold_samples = hold_samples + 1;
+      if (any_high !== 1'b0) begin
+        errors = errors + 1;
+        if (reports < MAX_REPORTS) begin
+          $display("ERROR: %0s %0s in cycle %0d after reset, but %0s is held low for %0d cycles",
+                   name, any_high === 1'b1 ? "high" : "not low", cycle, consumer, cycles);
+          reports = reports + 1;
         end
       end
     end
@@ -71,12 +95,18 @@ module tb_gate_reset;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     errors = 0;
     reports = 0;
+    hold_samples = 0;
     cycle = -1;
     first_drive = 1'b1;
     init_unit;
     if (check_cycles < 1 || reset_cycles < 1) begin
       $display("ERROR: reset_cycles %0d and check_cycles %0d must both be set", reset_cycles,
                check_cycles);
+      errors = errors + 1;
+    end
+    if (check_cycles < HOLD_CYCLES) begin
+      $display("ERROR: %0d cycles checked, fewer than the hold of %0d cycles", check_cycles,
+               HOLD_CYCLES);
       errors = errors + 1;
     end
 
@@ -131,11 +161,11 @@ module tb_gate_reset;
       errors = errors + 1;
     end
     if (errors == 0) begin
-      $display(
-          "TEST PASSED: %0d cycles, %0d of %0d probes X at the start, %0d reset flops, %0d reads",
-          check_cycles, start_unknown, PROBES, STATE_PROBES, apb_reads);
+      $write("TEST PASSED: %0d cycles, %0d of %0d probes X at the start, %0d reset flops, ",
+             check_cycles, start_unknown, PROBES, STATE_PROBES);
+      $display("%0d reads, %0d hold samples", apb_reads, hold_samples);
     end else begin
-      $display("TEST FAILED: %0d unknown probe samples after reset", errors);
+      $display("TEST FAILED: %0d errors", errors);
     end
     $finish;
   end

@@ -716,9 +716,16 @@ def read_roles():
         for row in rows:
             if row.role == "sample" and row.source == "top":
                 raise GateError(f"{unit}.{row.port}: a sample row names a unit output")
-            if row.hold is not None and row.source == "top":
-                raise GateError(f"{unit}.{row.port}: a valid held low after reset names the "
-                                f"unit output whose run checks the hold")
+            if row.hold is not None:
+                # The producer's run checks the hold, so it must be the unit that
+                # drives the input in mk_top, not only the one the row names.
+                if row.source == "top":
+                    raise GateError(f"{unit}.{row.port}: a valid held low after reset names "
+                                    f"the unit output whose run checks the hold")
+                module, pin = top_producer(unit, row.port)
+                if row.source != f"{module}.{pin}{row.target()[len(row.port):]}":
+                    raise GateError(f"{unit}.{row.port}: held low, but {runner.rel(TOP_RTL)} "
+                                    f"drives it from {module}.{pin}, not {row.source}")
             if row.source in (None, "top"):
                 continue
             source = re.fullmatch(r"(\w+)\.(\w+(?:\[\d+(?::\d+)?\])?)", row.source)
@@ -732,6 +739,31 @@ def read_roles():
             elif not covered(source.group(1), name, bits, row.when is not None):
                 raise GateError(f"{unit}.{row.port}: source {row.source} is not a checked output")
     return roles, cycles
+
+
+TOP_RTL = ROOT / "rtl/mk_top.v"
+TOP_INSTANCE = re.compile(r"^\s*(mk_\w+)\s+(?:#\(.*?\)\s*)?(u_\w+)\s*\((.*?)\);", re.S | re.M)
+TOP_PIN = re.compile(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)")
+RTL_OUTPUT = re.compile(r"^\s*output\s+(?:wire|reg)?\s*(?:signed\s*)?(?:\[[^\]]*\]\s*)?(\w+)\s*;", re.M)
+
+
+def top_producer(unit, port):
+    """(module, port) of mk_top whose output drives the input port of unit in rtl/mk_top.v."""
+    instances = [(module, dict(TOP_PIN.findall(body)))
+                 for module, _, body in TOP_INSTANCE.findall(TOP_RTL.read_text())]
+    consumers = [pins for module, pins in instances if module == unit]
+    if len(consumers) != 1 or port not in consumers[0]:
+        raise GateError(f"{unit}.{port}: no single connection in {runner.rel(TOP_RTL)}")
+    net = consumers[0][port]
+    drivers = []
+    for module, pins in instances:
+        outputs = set(RTL_OUTPUT.findall((ROOT / f"rtl/{module}.v").read_text()))
+        drivers += [(module, pin) for pin, expression in pins.items()
+                    if expression == net and pin in outputs]
+    if len(drivers) != 1:
+        raise GateError(f"{unit}.{port}: {len(drivers)} unit outputs drive {net} in "
+                        f"{runner.rel(TOP_RTL)}")
+    return drivers[0]
 
 
 def held_outputs(roles, unit):

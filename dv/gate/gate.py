@@ -694,7 +694,7 @@ def read_roles():
                     row.values = (int(low), int(high), int(step or 1))
                 elif word == "low" and rest and role == "valid":
                     count = rest.pop(0)
-                    if not count.isdigit() or int(count) < 1:
+                    if not count.isdigit():
                         raise GateError(f"{where}: low takes a number of cycles, not {count!r}")
                     row.hold = int(count)
                 else:
@@ -771,12 +771,12 @@ def held_outputs(roles, unit):
 
     A valid row with low <N> holds its input low for N cycles after reset, so
     the run of the unit that drives it must find the output low in those
-    cycles.
+    cycles. With low 0 the input is driven from the first cycle after reset.
     """
     held = []
     for consumer, rows in roles.items():
         for row in rows:
-            if row.hold is None:
+            if not row.hold:
                 continue
             name, port = row.source.split(".", 1)
             if name == unit:
@@ -1027,8 +1027,9 @@ def unit_include(unit, ports, rows, flops, holds=()):
             idle = unknown if top else f"{{{size}{{1'b0}}}}"
             chance = "($random(seed) & 3) != 0" if row.role == "valid" else \
                 "cycle >= QUIET_CYCLES && ($random(seed) & 31) == 0"
-            held = "phase == PHASE_RESET" if top else \
-                f"phase == PHASE_RESET || cycle < {row.hold or 1}"
+            hold = 1 if row.hold is None else row.hold
+            held = "phase == PHASE_RESET" if top or hold == 0 else \
+                f"phase == PHASE_RESET || cycle < {hold}"
             lines.append(f"        if ({held}) {target} = {idle};")
             for index, bit in enumerate(row.bits(width_of(row.port))):
                 single = f"{row.port}[{bit}]" if declared[row.port][1] is not None else row.port

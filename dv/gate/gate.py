@@ -771,7 +771,7 @@ def held_outputs(roles, unit):
 
     A valid row with low <N> holds its input low for N cycles after reset, so
     the run of the unit that drives it must find the output low in those
-    cycles. With low 0 the input is driven from the first cycle after reset.
+    cycles. With low 0 the input is driven from the first reset edge on.
     """
     held = []
     for consumer, rows in roles.items():
@@ -1027,9 +1027,11 @@ def unit_include(unit, ports, rows, flops, holds=()):
             idle = unknown if top else f"{{{size}{{1'b0}}}}"
             chance = "($random(seed) & 3) != 0" if row.role == "valid" else \
                 "cycle >= QUIET_CYCLES && ($random(seed) & 31) == 0"
+            # With low 0 the valid is driven from the first reset edge on, as a
+            # producer whose reset value may be high drives it.
             hold = 1 if row.hold is None else row.hold
-            held = "phase == PHASE_RESET" if top or hold == 0 else \
-                f"phase == PHASE_RESET || cycle < {hold}"
+            held = "phase == PHASE_RESET" if top else \
+                "1'b0" if hold == 0 else f"phase == PHASE_RESET || cycle < {hold}"
             lines.append(f"        if ({held}) {target} = {idle};")
             for index, bit in enumerate(row.bits(width_of(row.port))):
                 single = f"{row.port}[{bit}]" if declared[row.port][1] is not None else row.port

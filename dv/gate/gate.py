@@ -1073,11 +1073,14 @@ def unit_include(unit, ports, rows, flops, holds=()):
     lines.append(f"  localparam integer HOLD_CYCLES = {max([0] + [n for _, n, _ in holds])};\n")
     lines.append("  task probe_all;\n    begin")
     lines += probes
-    for target, cycles, consumer in holds:
-        lines.append(f'      if (cycle >= 0 && cycle < {cycles}) '
-                     f'hold_probe("{target}", "{consumer}", {cycles}, |{target});')
     if uses_apb:
         lines.append("      if (cycle >= 0) apb_sample;")
+    lines.append("    end\n  endtask\n")
+
+    lines.append("  task probe_holds;\n    begin")
+    for target, cycles, consumer in holds:
+        lines.append(f'      if (cycle < {cycles}) '
+                     f'hold_probe("{target}", "{consumer}", {cycles}, |{target});')
     lines.append("    end\n  endtask\n")
 
     lines.append(f"  localparam integer STATE_PROBES = {len(flops)};\n")

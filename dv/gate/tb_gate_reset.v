@@ -53,8 +53,9 @@ module tb_gate_reset;
   // ---------------------------------------------------------------------------
   // Hold of an output that another unit takes as a late valid
   // ---------------------------------------------------------------------------
-  // The consumer's row holds its valid input low for the first cycles after
-  // reset, so the output must be exactly 0 there, neither high nor unknown.
+  // The consumer's row holds its valid input low through reset and the first
+  // cycles after it, so the output must be exactly 0 there, neither high nor
+  // unknown.
   task hold_probe;
     input [8*160-1:0] name;
     input [8*160-1:0] consumer;
@@ -64,11 +65,14 @@ module tb_gate_reset;
       hold_samples = hold_samples + 1;
       if (any_high !== 1'b0) begin
         errors = errors + 1;
-        if (reports < MAX_REPORTS) begin
+        if (reports < MAX_REPORTS && cycle < 0) begin
+          $display("ERROR: %0s %0s during reset, but %0s is held low for %0d cycles after it",
+                   name, any_high === 1'b1 ? "high" : "not low", consumer, cycles);
+        end else if (reports < MAX_REPORTS) begin
           $display("ERROR: %0s %0s in cycle %0d after reset, but %0s is held low for %0d cycles",
                    name, any_high === 1'b1 ? "high" : "not low", cycle, consumer, cycles);
-          reports = reports + 1;
         end
+        reports = reports + 1;
       end
     end
   endtask
@@ -146,6 +150,7 @@ module tb_gate_reset;
       first_drive = 1'b0;
       #(PERIOD / 2 - 1) clk = 1'b0;
       #(PERIOD / 2 - 2);
+      probe_holds;
       if (edge_count >= reset_cycles - 1) begin
         unknown_probes = 0;
         probe_all;

@@ -2114,7 +2114,9 @@ roles of the rows are listed below.
    * - ``valid``
      - input
      - high in 3 of 4 cycles, at random, from the second cycle after reset
-       (from the first for a top-level input)
+       (from the first for a top-level input), or with ``low <N>`` from
+       cycle N, the first cycle after reset being cycle 0 (``low 0``, from
+       the first reset edge)
    * - ``strobe``
      - input
      - low for 256 cycles, then high in 1 of 32 cycles
@@ -2162,13 +2164,34 @@ top-level testbench applies. Inputs from other units are X until the first
 edge, because their sources are registers that the same edge resets, and
 then take their reset-phase values (valids and strobes low, configuration at
 its reset value). A valid from another unit also stays low in the first
-cycle after reset, because its register was loaded by the last reset edge.
+cycle after reset, because its register was loaded by the last reset edge,
+unless its row gives another hold (below).
 Top-level inputs stay X through the reset, because the block ignores them
 there. After reset the valid inputs rise over unknown data as listed above. ``mk_regs`` is driven by an APB master
 that first reads every register of the map once and then makes random reads
 and writes, including unmapped addresses, with an unknown bus between
 transfers. The strobes stay low for the first 256 cycles, so that a sticky
 status bit left unknown is read before an event sets it.
+
+A valid row that ends with ``low <N>`` holds its input low in the first N
+cycles after reset, with N read from the reset stages in front of the
+producing output. ``fe_slot_use`` of ``mk_nlms`` has ``low 5``, because
+``gd_slot_accept`` is low in cycle 0 and passes four reset stages in
+``mk_farrow_est``. ``sched_slot_valid`` of ``mk_ingest`` has ``low 0``,
+because the reset entry of ``mk_calsched`` holds the first reserved slot, so
+the valid can be high during reset and in cycle 0.
+
+A hold of one or more cycles is checked rather than assumed. ``gate.py``
+takes the unit output that drives the input from the port wiring of
+``rtl/mk_top.v`` and refuses a row that names another source. The run of
+that unit then fails when the output is high or unknown after any reset edge
+but the last, or in any of the first N cycles after reset, and its ``TEST
+PASSED`` line counts these samples as hold samples. The other valids that
+``mk_ingest``, ``mk_guard`` and ``mk_nlms`` pass to other units carry ``low
+1``, so their low first cycle is checked as well. The tag valid bits that come from ``mk_ogcorr``, the stage
+or ``mk_bweq`` carry no ``low`` row, so their low first cycle rests on the
+reasoning above. ``GATE_RESET_PORTS`` names another port role file, for
+example a scratch copy with a longer hold.
 
 Before the first edge every reset flop (a flop whose D pin is driven, directly
 or through buffers and inverters, by a gate with ``rst_n``, or a buffered or
@@ -2445,10 +2468,15 @@ with resets of one and four edges. During the runs the check was changed to
 pass buffers and inverters between a reset gate and the D pin of its flop,
 and to read a netlist one module at a time, because the present netlists put
 a buffer or an inverter there at some flops and ``mk_nlms`` keeps its loops
-as modules with reused net names. The reset flops of ``mk_ingest``,
-``mk_calsched``, ``mk_axis_out``, ``mk_ogcorr`` and ``mk_regs`` were counted
-by the final check. Those of the other units were counted before one of
-these changes, so the final check counts at least as many.
+as modules with reused net names. The rows of ``mk_ingest``,
+``mk_calsched``, ``mk_axis_out``, ``mk_ogcorr``, ``mk_regs``,
+``mk_farrow_est``, ``mk_nlms`` and ``mk_guard`` were measured again at
+commit ``d6e63f4`` with the held valids of section 11.3, on the same netlists
+(``mk_farrow_est`` ``fad4ba7928``, ``mk_nlms`` ``b6991e44f0``, ``mk_guard``
+``b8ac2f26bf``), and their reset flops were counted by the final check. The
+reset flops of the other units were counted before one of these changes, so
+the final check counts at least as many. The hold samples are given for the
+resets of one and four edges.
 
 .. list-table:: X-start check results of the present flow
    :header-rows: 1
@@ -2460,7 +2488,7 @@ these changes, so the final check counts at least as many.
    * - ``mk_ingest``
      - 158
      - 1,024
-     - passed
+     - passed, 3 and 12 hold samples
    * - ``mk_calsched``
      - 272
      - 1,024
@@ -2480,7 +2508,7 @@ these changes, so the final check counts at least as many.
    * - ``mk_guard``
      - 463
      - 2,048
-     - passed
+     - passed, 2 and 8 hold samples
    * - ``mk_pbank``
      - 5,791
      - 2,048
@@ -2488,7 +2516,7 @@ these changes, so the final check counts at least as many.
    * - ``mk_farrow_est``
      - 26
      - 1,024
-     - passed
+     - passed, 5 and 8 hold samples
    * - ``mk_bweq``
      - 264
      - 512
@@ -2496,7 +2524,7 @@ these changes, so the final check counts at least as many.
    * - ``mk_nlms``
      - 101
      - 1,024
-     - failed with one edge, passed with four
+     - passed, 1 and 4 hold samples
    * - stage, own module
      - 1,223
      - 512
@@ -2507,18 +2535,34 @@ these changes, so the final check counts at least as many.
      - passed, 16,498 driven unit input bits and 88 top-level control bits
        wired to checked outputs of the 16 instances
 
-With a reset of one edge, ``est_alpha``, ``est_beta``, ``est_phi`` and
-``inc_clamp`` of ``mk_nlms`` are first unknown in cycle 12 and
-``nl_test_error`` in cycle 17. The bench raises ``fe_slot_use`` in cycle 1,
-and the slot used then made its normalization read two cycles earlier, before
-the reset edge, with ``fe_read_lane`` still unknown, so its update writes
-unknown values into one sub-ADC's parameters. The RTL fails the same way in
-Icarus on the same bench, and with ``fe_slot_use`` held low through cycle 1
-it passes with both reset lengths. In ``mk_top`` the slot valids of
-``mk_farrow_est`` pass four reset stages and ``gd_slot_accept`` is low in
-cycle 0, so ``fe_slot_use`` cannot rise before cycle 5. The check keeps its
-stimulus, and the failure is listed in Merak-TIADC Known Issues. The glue
-check read the unit netlists of section 6.6 through ``GATE_NETLISTS``.
+Before the held valids, the check of ``mk_nlms`` failed with a reset of one
+edge. ``est_alpha``, ``est_beta``, ``est_phi`` and ``inc_clamp`` were first
+unknown in cycle 12 and ``nl_test_error`` in cycle 17, because the bench
+raised ``fe_slot_use`` in cycle 1, and the slot used then had made its
+normalization read two cycles earlier, before the reset edge, with
+``fe_read_lane`` still unknown. In ``mk_top`` the valid cannot rise before
+cycle 5. With ``low 5`` on ``fe_slot_use`` both reset lengths pass (2,284 s
+for the two runs). The run of ``mk_farrow_est`` found ``fe_slot_use`` low
+after every reset edge but the last and in cycles 0 to 4 (528 s), and the
+run of ``mk_guard`` found ``gd_slot_accept``, on which the five cycles rest,
+low in the same cycles up to cycle 0 (778 s). The ``make gate-reset`` of
+``mk_nlms`` and ``mk_farrow_est`` peaked at 3.1 GB, and that of ``mk_guard``
+at 0.7 GB.
+
+The hold check fails where a producer raises its output early. On scratch
+copies of ``dv/gate/reset_ports.txt`` (``make gate-reset
+GATE_RESET_UNITS=mk_ingest GATE_RESET_PORTS=<copy>``), ``mk_ingest`` passed
+with ``s_code_tag[0]`` of ``mk_ogcorr`` held low for 2 and 3 cycles and
+failed for 4 and 10 cycles, with ``m_code_tag[0]`` high in cycle 3 after a
+reset of one edge. A row naming ``mk_guard.gd_slot_accept`` as the source
+of ``fe_slot_use`` was refused, because ``rtl/mk_top.v`` drives it from
+``mk_farrow_est``. With ``low 1`` on ``sched_slot_valid`` of ``mk_ingest``,
+the run of ``mk_calsched`` failed with the valid high in cycle 0, which is the
+reset entry of its schedule, so that row has ``low 0``.
+
+The glue check was not run again with the held valids. Their rows name the
+same sources as before, which that check found wired to checked outputs. It
+read the unit netlists of section 6.6 through ``GATE_NETLISTS``.
 
 The removals of the present flow gave the outcomes below.
 

@@ -244,17 +244,16 @@ are reported without failing it. The open items are listed in the table.
        never high in either test. ``top.bandwidth`` matched on the
        ``mk_farrow_est`` and ``mk_bweq`` netlists, and ``top.converge`` on
        ``mk_farrow_est``, in runs made outside the make targets.
-   * - The X-start check of ``mk_nlms`` fails with a reset of one edge
-     - The bench raises ``fe_slot_use`` in the first cycle after a reset of
-       one edge, and the slot used then was read two cycles earlier with an
-       unknown lane, so ``est_alpha``, ``est_beta``, ``est_phi`` and
-       ``inc_clamp`` become unknown from cycle 12. The RTL fails the same way
-       on that bench. In ``mk_top``, ``fe_slot_use`` cannot rise before cycle
-       5, because the slot valids of ``mk_farrow_est`` pass four reset stages.
-       The check passes with a reset of four edges. The bench has no row form
-       for a valid that rises later than the second cycle after reset, so
-       ``make gate-reset`` fails on ``mk_nlms`` (Merak-TIADC Build and Check
-       Flow, section 11.4).
+   * - The X-start check assumes a low first cycle for some tag valids
+     - The bench holds a valid from another unit low in the first cycle
+       after reset, and the run of the producing unit checks that hold only
+       where the row of the valid gives ``low <N>`` (Merak-TIADC Build and
+       Check Flow, section 11.3). The tag valid bits from ``mk_ogcorr`` into
+       the stage, from the stage into ``mk_bweq`` and ``mk_guard``, and from
+       ``mk_bweq`` into ``mk_guard`` have no such row. ``gate.py`` finds no
+       single stage instance in ``rtl/mk_top.v``, and the stage and
+       ``mk_bweq`` have not been run with the hold check, so the low first
+       cycle of these bits is assumed.
    * - Stages 2 to 6 run in RTL in every gate-level run
      - ``make synth`` maps the stage for ``STAGE`` 1 only, so ``make gate``
        places stage netlist parts in stage 1 and keeps the other five stages

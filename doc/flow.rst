@@ -2188,10 +2188,10 @@ that unit then fails when the output is high or unknown after any reset edge
 but the last, or in any of the first N cycles after reset, and its ``TEST
 PASSED`` line counts these samples as hold samples. The other valids that
 ``mk_ingest``, ``mk_guard`` and ``mk_nlms`` pass to other units carry ``low
-1``, so their low first cycle is checked as well. The tag valid bits that come from ``mk_ogcorr``, the stage
-or ``mk_bweq`` carry no ``low`` row, so their low first cycle rests on the
-reasoning above. ``GATE_RESET_PORTS`` names another port role file, for
-example a scratch copy with a longer hold.
+1``, so their low first cycle is checked as well. The tag valid bits that
+come from ``mk_ogcorr``, the stage or ``mk_bweq`` carry no ``low`` row, so
+their low first cycle rests on the reasoning above. ``GATE_RESET_PORTS``
+names another port role file, for example a scratch copy with a longer hold.
 
 Before the first edge every reset flop (a flop whose D pin is driven, directly
 or through buffers and inverters, by a gate with ``rst_n``, or a buffered or
@@ -2475,8 +2475,10 @@ commit ``d6e63f4`` with the held valids of section 11.3, on the same netlists
 (``mk_farrow_est`` ``fad4ba7928``, ``mk_nlms`` ``b6991e44f0``, ``mk_guard``
 ``b8ac2f26bf``), and their reset flops were counted by the final check. The
 reset flops of the other units were counted before one of these changes, so
-the final check counts at least as many. The hold samples are given for the
-resets of one and four edges.
+the final check counts at least as many. The held valids leave the check of
+the other netlists unchanged, because none of them drives or takes a valid
+with a ``low`` row. The hold samples are given for the resets of one and four
+edges.
 
 .. list-table:: X-start check results of the present flow
    :header-rows: 1
@@ -2545,7 +2547,7 @@ cycle 5. With ``low 5`` on ``fe_slot_use`` both reset lengths pass (2,284 s
 for the two runs). The run of ``mk_farrow_est`` found ``fe_slot_use`` low
 after every reset edge but the last and in cycles 0 to 4 (528 s), and the
 run of ``mk_guard`` found ``gd_slot_accept``, on which the five cycles rest,
-low in the same cycles up to cycle 0 (778 s). The ``make gate-reset`` of
+low after every reset edge but the last and in cycle 0 (778 s). The ``make gate-reset`` of
 ``mk_nlms`` and ``mk_farrow_est`` peaked at 3.1 GB, and that of ``mk_guard``
 at 0.7 GB.
 
@@ -2558,13 +2560,20 @@ reset of one edge. A row naming ``mk_guard.gd_slot_accept`` as the source
 of ``fe_slot_use`` was refused, because ``rtl/mk_top.v`` drives it from
 ``mk_farrow_est``. With ``low 1`` on ``sched_slot_valid`` of ``mk_ingest``,
 the run of ``mk_calsched`` failed with the valid high in cycle 0, which is the
-reset entry of its schedule, so that row has ``low 0``.
+reset entry of its schedule, so that row has ``low 0``. With ``fe_slot_use``
+held low for 1,024 cycles (``GATE_RESET_UNITS=mk_farrow_est
+GATE_RESET_CYCLES=1``), the run of ``mk_farrow_est`` failed with it high in
+cycle 810.
 
 The glue check was not run again with the held valids. Their rows name the
 same sources as before, which that check found wired to checked outputs. It
 read the unit netlists of section 6.6 through ``GATE_NETLISTS``.
 
-The removals of the present flow gave the outcomes below.
+The removals of the present flow gave the outcomes below. The rows of
+``mk_ingest``, ``mk_axis_out``, ``mk_regs``, ``mk_ogcorr``, ``mk_calsched``,
+``mk_farrow_est`` and ``mk_nlms`` were run again at commit ``d6e63f4`` with
+the same outcomes, except that ``nlms_busy`` is now found with a reset of one
+edge (973 s, peak 3.1 GB). ``farrow_pass_age`` took 414 s.
 
 .. list-table:: Single-reset removals of the present flow
    :header-rows: 1
@@ -2588,8 +2597,7 @@ The removals of the present flow gave the outcomes below.
    * - ``bweq_window_valid``
      - found, ``m_out_tag`` unknown in cycle 1 after a reset of one edge
    * - ``nlms_busy``
-     - found with a reset of four edges, ``inc_busy_skip`` unknown in cycle
-       25 (one edge already fails without the removal)
+     - found, ``inc_busy_skip`` unknown in cycle 25 after a reset of one edge
    * - ``stage_tag_valid``
      - found, ``m_x_tag`` unknown in cycle 1 after a reset of one edge
    * - ``guard_wdog_floor``

@@ -256,9 +256,9 @@ are reported without failing it. The open items are listed in the table.
        and clears it, besides ``top.smoke`` and ``top.mode_change``. All four
        matched the model exactly on the glue and every unit netlist other
        than ``mk_nlms`` and on the own module of the stage, and ``top.soak``,
-       the one test in which the window-invalid term of ``mk_bweq`` reaches a beat on its own, matched
-       on ``mk_farrow_est`` and ``mk_bweq`` (Merak-TIADC Build and Check
-       Flow, section 11.4). The ``mk_nlms`` netlist and the kept modules of
+       the one test in which the window-invalid term of ``mk_bweq`` reaches
+       a beat on its own, matched on ``mk_farrow_est`` and ``mk_bweq``
+       (Merak-TIADC Build and Check Flow, section 11.4). The ``mk_nlms`` netlist and the kept modules of
        the stage netlist ran only ``top.smoke`` and ``top.mode_change``, in
        which the timing model is in force and ``irq`` stays low, so they have
        not been simulated in the bandwidth model or with ``irq`` high.

@@ -105,7 +105,7 @@ been made says so.
 | Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue; `top.bandwidth` and `top.apb_read_timing` (`irq` raised and cleared) exact in every unit netlist but `mk_nlms` and in the glue; `top.soak` exact in `mk_farrow_est` and `mk_bweq` | `make gate` | `0952f7e` and `d666040`, Build and Check Flow, section 11.4 |
 | Gate level, stage aGSI and Pass 1 slot 0 | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, Build and Check Flow, section 11.4 |
 | Gate level, stage Pass 1 slots 1 and 2, Pass 2 lane, own module | as above | `top.smoke` and `top.mode_change` exact, each in stage 1, and `top.bandwidth` and `top.apb_read_timing` exact with the own module | `make gate GATE_UNITS=stage.<part>` | `d666040`, RTL of `0952f7e`, Build and Check Flow, section 11.4 |
-| X-start, every unit netlist, the stage's own module and the glue wiring | started from X in Icarus, every control output known after reset | passed after resets of one and four edges, except `mk_nlms`, which fails with one edge on a bench that raises its slot valid earlier than `mk_top` can | `make gate-reset` | `0952f7e`, Build and Check Flow, section 11.4 |
+| X-start, every unit netlist, the stage's own module and the glue wiring | started from X in Icarus, every control output known after reset | passed after resets of one and four edges; a valid that `mk_top` holds low for some cycles after reset is held as long on the bench, and the producer's run checks that hold | `make gate-reset` | `0952f7e` and `d666040`, Build and Check Flow, section 11.4 |
 | X-start, single-reset removals | (no requirement) | 10 of 13 found, the 3 missed cannot reach a port | `make gate-reset-break` | `0952f7e`, Build and Check Flow, section 11.4 |
 
 The 13 known failures are twelve estimator runs at Msigma 63 or with the

@@ -924,6 +924,11 @@ module in the unit (``PNR_COPIES``), from which the table gives the share of
 the unit that the run covers. The runs are listed below with the cell count of
 their synthesis. ``make pnr`` runs every one of them, those above 40,000
 cells included, although only the runs of section 7.4 have been made.
+``mk_guard`` and ``mk_pbank`` are laid out whole as well, above 40,000 cells,
+beside the module runs of their units. ``mk_guard`` uses ``syn/config.mk``
+and ``mk_pbank`` has its own config, and both are listed in ``PNR_WHOLE`` of
+``syn/pnr.mk``. Their cell counts are those of ``make synth-unit`` on the
+present RTL (section 6.6).
 
 .. list-table:: Layout runs
    :header-rows: 1
@@ -957,6 +962,16 @@ cells included, although only the runs of section 7.4 have been made.
      - ``mk_regs``
      - whole unit, floorplan of its own (section 7.2)
      - 28,042, and 29,496 with the registered read data
+     - 100 %
+   * - ``mk_guard``
+     - ``mk_guard``
+     - whole unit (section 7.5.2)
+     - 65,271
+     - 100 %
+   * - ``mk_pbank``
+     - ``mk_pbank``
+     - whole unit, floorplan of its own (section 7.5.2)
+     - 67,416
      - 100 %
    * - ``mk_guard_resid``
      - ``mk_guard``
@@ -1689,6 +1704,14 @@ could finish is not counted as an attempt.
        hold of the macro write-data pins, and both attempts on the RTL with
        the write register stopped in detailed routing with no path to some
        macro pins (section 7.4)
+   * - ``mk_guard``
+     - 65,271
+     - whole unit, run to global routing only (section 7.5.2). Detailed
+       routing has not been run.
+   * - ``mk_pbank``
+     - 67,416
+     - whole unit, not started. The config of section 7.5.2 has not been
+       through the flow.
    * - glue of ``mk_top``
      - 0
      - instances and wires only, so there is nothing to place
@@ -1768,6 +1791,121 @@ The new floorplan lowers the pin density by about 40 % for 27 % more wire,
 and the slack after global routing is unchanged. The whole block then routed
 at the new floorplan in five iterations with no violation left (section
 7.4).
+
+7.5.2 Whole mk_guard and mk_pbank
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mk_guard`` and ``mk_pbank`` are laid out whole with ``make pnr-unit
+RUN=<unit>``. Detailed routing needs far more memory than the steps before
+it (15.3 GB at 57,726 cells for ``mk_nlms_norm``, about 0.27 MB per cell), so
+the flow of each unit is first run up to and including global routing (flow
+target ``grt``), with the variables that ``ORFS_LAYOUT`` of ``syn/pnr.mk``
+gives ``make pnr-unit`` and two threads, in ``build/pnr/<unit>/``.
+``make pnr-unit RUN=<unit>`` then goes on from the last step in that folder.
+
+The pin slots are counted by pin placement as about 82 per micron of die
+edge one track apart (0.048 um on M4 and M5) and half as many two tracks
+apart, less the corners (10,608 slots at 128.7 um for ``mk_regs`` and 6,424
+at 155.7 um for ``mk_guard``). The table below gives the floorplan of each
+unit. The ``mk_pbank`` figures are estimated from its area, because its flow
+has not been run.
+
+.. list-table:: Floorplans of the whole mk_guard and mk_pbank
+   :header-rows: 1
+
+   * - Unit
+     - Port bits
+     - Cell area after synthesis
+     - Utilization
+     - Die edge
+     - Pin spacing
+     - Pin slots
+     - Slots taken
+   * - ``mk_guard``
+     - 4,620
+     - 9,202 um2
+     - 40 %
+     - 155.7 um
+     - two tracks
+     - 6,424
+     - 72 %
+   * - ``mk_pbank``
+     - 10,817
+     - 9,217 um2
+     - 30 %
+     - about 179 um
+     - one track
+     - about 14,800
+     - about 73 %
+
+``mk_guard`` fits at the floorplan of ``syn/config.mk`` and has no config of
+its own. At that floorplan ``mk_pbank`` would have about 6,400 slots two
+tracks apart, and about 12,900 one track apart, which would take 84 % of the
+edge beside logic at the usual density. ``syn/pnr/mk_pbank.mk`` therefore
+places the pins one track apart on a die of 30 % utilization. Its 3,484
+input bits and 7,333 output bits were counted on the netlist of ``make
+synth-unit UNIT=mk_pbank``.
+
+The flow of ``mk_guard`` ran on this machine (6 cores) beside a detailed
+routing run, gate-level simulation and a CI test run, at a load average of 7
+to 10. Synthesis gives 65,271 cells, as ``make synth-unit``. The table below
+gives the time and peak memory of each step, from the last line of its log.
+
+.. list-table:: Steps of mk_guard up to global routing, two threads
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Peak memory
+   * - synthesis (``1_1`` to ``1_synth``)
+     - 5 min 18 s
+     - 0.48 GB
+   * - floorplan (``2_1`` to ``2_4``)
+     - 1 min 50 s
+     - 0.60 GB
+   * - pin placement and global placement (``3_1`` to ``3_3``)
+     - 9 min 4 s
+     - 1.18 GB
+   * - resizer (``3_4``)
+     - 4 min 12 s
+     - 0.84 GB
+   * - detailed placement (``3_5``)
+     - 4 min 54 s
+     - 0.88 GB
+   * - clock tree (``4_1``)
+     - 14 min 17 s
+     - 1.23 GB
+
+The design has 69,085 cells after the resizer and 88,621 after the clock
+tree step, of which 483 are clock buffers and 18,657 hold buffers (cells
+named ``hold*`` in the database). The flow's own count of hold buffers in
+``4_1_cts.json`` reads 15, which is wrong. The hold repair of the clock tree
+step did not complete (``RSZ-0066``). It started at -338.1 ps at 2,440
+endpoints and stopped at -182.4 ps, and ``4_cts.odb`` timed with placement
+parasitics has -130.8 ps of hold at the fast corner at 1,373 endpoints and
+-181.2 ps at the slow corner at 1,025. The worst endpoints are the input
+data registers of the out-of-band monitor (``u_oob.data_reg[0]``), fed from
+``oob_data``. At the fast corner their data arrives at 176 ps, after the
+minimum input delay of 93.75 ps from the ideal clock edge, and is required at
+307 ps, the clock latency of the register plus its hold time. This is the
+port budget of section 7.2.1 again. ``syn/constraint.sdc`` lists
+``oob_data`` among the inputs driven by registers of another unit, and in
+``mk_top`` those registers would be clocked late by the same tree. Setup at
+the slow corner on the same database is -8.0 ps at 5 endpoints
+(``u_resid.run_reg[3]``), against +4.3 ps in the flow's metrics of the step.
+
+The global routing step (``5_1_grt``) had not completed when these figures
+were taken. It was still in the pin access of the detailed router, at 40,000
+cell groups after 17 minutes, so the cells after global routing, its
+overflow and the slack after it are not known, and ``build/pnr/mk_guard/``
+holds the run up to the clock tree.
+
+Detailed routing of ``mk_guard`` at about 0.28 MB per cell would need about
+25 GB at the 88,621 cells after the clock tree, so it cannot run on a
+machine of 23 GB as the run stands. The hold
+buffers of the SDC artefact above are most of the growth from 69,085 cells.
+The run goes on with ``make pnr-unit RUN=mk_guard NUM_CORES=4`` from the
+worktree whose ``build/pnr/mk_guard/`` holds it.
 
 8. Mutation Testing
 ===================

@@ -14,7 +14,7 @@
 # syn/config.mk and names the unit, its cells and the copies of the module
 # (PNR_UNIT, PNR_UNIT_CELLS, PNR_COPIES). Runs go one after the other to bound
 # the memory.
-PNR_WHOLE    := mk_ingest mk_axis_out mk_calsched mk_ogcorr mk_regs
+PNR_WHOLE    := mk_ingest mk_axis_out mk_calsched mk_ogcorr mk_regs mk_guard mk_pbank
 PNR_REDUCED  := $(filter-out $(PNR_WHOLE),$(sort $(basename $(notdir $(wildcard syn/pnr/*.mk)))))
 PNR_RUNS     ?= $(PNR_WHOLE) $(PNR_REDUCED)
 PNR_HOME      = $(BUILD)/pnr

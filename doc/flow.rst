@@ -1706,8 +1706,8 @@ could finish is not counted as an attempt.
        macro pins (section 7.4)
    * - ``mk_guard``
      - 65,271
-     - whole unit, run to global routing only (section 7.5.2). Detailed
-       routing has not been run.
+     - whole unit, run to global routing only (section 7.5.2), with hold
+       and setup not met after it. Detailed routing has not been run.
    * - ``mk_pbank``
      - 67,416
      - whole unit, not started. The config of section 7.5.2 has not been
@@ -1875,6 +1875,9 @@ gives the time and peak memory of each step, from the last line of its log.
    * - clock tree (``4_1``)
      - 14 min 17 s
      - 1.23 GB
+   * - global routing (``5_1``)
+     - 38 min 34 s
+     - 2.04 GB
 
 The design has 69,085 cells after the resizer and 88,621 after the clock
 tree step, of which 483 are clock buffers and 18,657 hold buffers (cells
@@ -1894,14 +1897,26 @@ port budget of section 7.2.1 again. ``syn/constraint.sdc`` lists
 the slow corner on the same database is -8.0 ps at 5 endpoints
 (``u_resid.run_reg[3]``), against +4.3 ps in the flow's metrics of the step.
 
-The global routing step (``5_1_grt``) had not completed when these figures
-were taken. It was still in the pin access of the detailed router, at 40,000
-cell groups after 17 minutes, so the cells after global routing, its
-overflow and the slack after it are not known, and ``build/pnr/mk_guard/``
-holds the run up to the clock tree.
+Global routing found no overflow on any layer, with 20.2 % of the routing
+resources used (38.3 % of M2, 33.3 % of M3) and 550,108 um of wire after
+the repairs. Pin access took 19 min 26 s of the step. With the global-route
+parasitics, the repair of the step took setup from -137.1 ps at 124
+endpoints to +0.1 ps, and hold from 369 endpoints to -31.6 ps, where it
+stopped (``RSZ-0066``). The design has 89,513 cells after global routing.
+The flow's report of the step (``5_global_route.rpt``) then gives a worst
+setup slack of -0.71 ps at the slow corner (total -4.05 ps, 8 endpoints)
+and a worst hold slack of -30.56 ps (total -33.98 ps, 4 endpoints), the
+worst hold path from ``cfg_oob_thresh[21]`` to ``u_oob.gd_oob`` at the slow
+corner. The database of the step, routed again
+by ``global_route`` in OpenROAD without the flow's incremental routes and
+timed with the global-route parasitics, gives setup at the slow corner of
+-15.4 ps at 20 endpoints (``u_wdog.candidate_phi_reg``), hold at the fast
+corner of -15.2 ps at 13 endpoints (worst ``u_oob.gd_oob``), and hold at
+the slow corner of -33.0 ps at 2 endpoints. It holds 19,530 hold buffers and
+483 clock buffers.
 
 Detailed routing of ``mk_guard`` at about 0.28 MB per cell would need about
-25 GB at the 88,621 cells after the clock tree, so it cannot run on a
+25 GB at the 89,513 cells after global routing, so it cannot run on a
 machine of 23 GB as the run stands. The hold
 buffers of the SDC artefact above are most of the growth from 69,085 cells.
 The run goes on with ``make pnr-unit RUN=mk_guard NUM_CORES=4`` from the

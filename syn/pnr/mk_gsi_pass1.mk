@@ -9,6 +9,7 @@ export DESIGN_NICKNAME = mk_gsi_pass1
 PNR_UNIT               = mk_gsi_stage
 PNR_UNIT_CELLS         = 1983885
 PNR_COPIES             = 3
+PNR_INSTANCES          = g_pass1[0].pass1_i
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../stage/config.mk
 
@@ -18,3 +19,6 @@ $(call check_tables,LPF_TAPS)
 
 export VERILOG_TOP_PARAMS = LANE_COUNT 16 LANE_W 4 LOW_LANE 0 HALF 51 TABLE_HALF 51 \
   TAP_W 24 SAMPLE_W 18 ROUND_SHIFT 20 SPAN 118 TAPS $(LPF_TAPS)
+
+# Port budgets from the logic of mk_gsi_stage at each port
+export SDC_FILE        = $(SYN_HOME)/pnr/mk_gsi_pass1.sdc

@@ -9,6 +9,7 @@ export DESIGN_NICKNAME = mk_gsi_pass2
 PNR_UNIT               = mk_gsi_stage
 PNR_UNIT_CELLS         = 1983885
 PNR_COPIES             = 16
+PNR_INSTANCES          = g_pass2[0].pass2_i
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../stage/config.mk
 
@@ -24,3 +25,6 @@ export VERILOG_TOP_PARAMS = HALF 16 TABLE_HALF 16 TAP_W 24 SAMPLE_W 18 V_W 20 CO
   HINV_W 20 HP1_W 20 HP2_W 17 HP3_W 14 HP_FRAC 22 Y_SHIFT 4 \
   TIMING_C1 $(TIMING_C1) TIMING_C2 $(TIMING_C2) TIMING_C3 $(TIMING_C3) \
   BAND_C1 $(BAND_C1) BAND_C2 $(BAND_C2) BAND_C3 $(BAND_C3)
+
+# Port budgets from the logic of mk_gsi_stage at each port
+export SDC_FILE        = $(SYN_HOME)/pnr/mk_gsi_pass2.sdc

@@ -1141,13 +1141,18 @@ go through the write-back select straight into the parameter registers, so
 the 30 % budget at its outputs leaves out most of the period that the unit
 gives them. ``syn/pnr/mk_nlms_loop.mk`` therefore sets ``SDC_FILE`` to
 ``syn/pnr/mk_nlms_loop.sdc``, whose port delays are taken from the unit
-netlist. Every other run uses ``syn/constraint.sdc``.
+netlist. The three runs of the stage modules have SDCs of their own in the
+same form, given at the end of this section. Every other run uses
+``syn/constraint.sdc``.
 
 ``make pnr-budget RUN=<run>`` times the netlist that ``make synth-unit`` wrote
 for the run's unit (``PNR_UNIT``), with ``syn/constraint.sdc``, and reports
 the worst delay of the unit logic at every port of the module's instances
 (``PNR_INSTANCES`` of the run config, ``g_slot*.u_loop`` for
-``mk_nlms_loop``). ``BUDGET_NETLIST`` names another netlist of the unit. For
+``mk_nlms_loop``). ``BUDGET_NETLIST`` names another netlist of the unit.
+The stage netlist is written by ``make synth-stage`` and not by ``make
+synth-unit``, so a stage run needs ``BUDGET_NETLIST`` set to
+``build/syn/stage/results/asap7/mk_gsi_stage/base/1_2_yosys.v``. For
 an output the figure is the clock period less the required time at the loads
 of its net outside the module, which is the delay of the logic up to the
 capturing register plus that register's setup. For an input it is the
@@ -1234,6 +1239,192 @@ register of the module (``error_4_reg[0]``, which the netlist names
 taken to be clocked as late as the module's own, as they would be on one
 tree of the unit. Before the clock tree the pin is at the ideal edge. The SDC
 stops the flow when the netlist has no such register.
+
+The modules that the stage keeps meet registers of ``mk_gsi_stage`` in the
+same way. Their inputs leave the slot, window and sample histories of the
+stage, the bank terms of Pass 2 excepted, and their outputs go into the aGSI unit or through the output select
+into the stage output registers. Each of ``syn/pnr/mk_gsi_pass1_slot2.mk``,
+``mk_gsi_pass1.mk`` and ``mk_gsi_pass2.mk`` therefore sets ``PNR_INSTANCES``
+to the instance of stage 1 that it lays out (``g_pass1[2].pass1_i``,
+``g_pass1[0].pass1_i`` and ``g_pass2[0].pass2_i``) and ``SDC_FILE`` to an SDC
+of the same name in ``syn/pnr/``. ``syn/pnr/port_budget.tcl`` took the
+hierarchical stage netlist without change. On the 1,983,885 cells of the
+stage each corner took 3.4 to 4.6 minutes and 4.7 GB.
+
+The table below gives the delays that ``make pnr-budget RUN=<run>
+BUDGET_NETLIST=...`` measured for the three runs on the stage netlist of the
+present RTL (digest ``c36e7e5343``), with the delays that each run's SDC
+sets. As for ``mk_nlms_loop``, each maximum is the longest delay of its row
+plus 50 ps and each minimum the shortest delay without margin, the bank
+terms of Pass 2 excepted, and the outputs of one row share the largest and
+the smallest figure.
+
+.. list-table:: Port budget of the stage runs, clock 1875 ps
+   :header-rows: 1
+
+   * - Run
+     - Ports
+     - Logic in ``mk_gsi_stage``
+     - Longest, WC
+     - Maximum delay
+     - Shortest, BC
+     - Minimum delay
+   * - ``mk_gsi_pass1_slot2``
+     - ``s_lane``
+     - slot history register (``slot_hist_reg``), no logic
+     - 104.8 ps
+     - 154.8 ps
+     - 43.5 ps
+     - 43.5 ps
+   * - ``mk_gsi_pass1_slot2``
+     - ``s_window``
+     - window history (``x_hist_reg``) and the buffered valid bit of the
+       tag history through the valid gate
+     - 298.8 ps
+     - 348.8 ps
+     - 58.3 ps
+     - 58.3 ps
+   * - ``mk_gsi_pass1_slot2``
+     - ``m_rg``, ``m_centre``
+     - aGSI differences into ``diff_hist_reg``, and ``rg_reg`` without logic
+     - 577.5 ps, 589.0 ps
+     - 639.0 ps
+     - -6.8 ps, 10.3 ps
+     - -6.8 ps
+   * - ``mk_gsi_pass1_slot2``
+     - ``m_rg_clip``
+     - aGSI clip register (``rg_clip_a_reg``), no logic
+     - 19.3 ps
+     - 69.3 ps
+     - -7.1 ps
+     - -7.1 ps
+   * - ``mk_gsi_pass1``
+     - ``s_lane``
+     - slot history register, no logic
+     - 110.4 ps
+     - 160.4 ps
+     - 44.0 ps
+     - 44.0 ps
+   * - ``mk_gsi_pass1``
+     - ``s_window``
+     - as for slot 2
+     - 298.8 ps
+     - 348.8 ps
+     - 57.2 ps
+     - 57.2 ps
+   * - ``mk_gsi_pass1``
+     - ``m_rg``, ``m_centre``
+     - aGSI products of slots 1 and 2 (``product_reg``,
+       ``product_centre_reg``), and ``rg_reg`` without logic
+     - 1023.2 ps, 1015.4 ps
+     - 1073.2 ps
+     - -7.0 ps, 66.2 ps
+     - -7.0 ps
+   * - ``mk_gsi_pass1``
+     - ``m_rg_clip``
+     - aGSI clip register, no logic
+     - 19.3 ps
+     - 69.3 ps
+     - -7.1 ps
+     - -7.1 ps
+   * - ``mk_gsi_pass2``
+     - ``s_model``, ``s_bank``
+     - tag history registers, no logic
+     - 116.6 ps
+     - 166.6 ps
+     - 50.5 ps
+     - 50.5 ps
+   * - ``mk_gsi_pass2``
+     - ``s_window``
+     - history of the samples with the aGSI results at the reserved slots
+       (``xr_hist_reg``) and the buffered valid bits through the valid gate
+     - 386.3 ps
+     - 436.3 ps
+     - 56.6 ps
+     - 56.6 ps
+   * - ``mk_gsi_pass2``
+     - ``s_y``
+     - sample history register (``y_hist_reg``), no logic
+     - 107.6 ps
+     - 157.6 ps
+     - 44.2 ps
+     - 44.2 ps
+   * - ``mk_gsi_pass2``
+     - ``s_hinv_*``, ``s_hp1_*``, ``s_hp2_*``, ``s_hp3_*``
+     - stage ports ``bank_a_*`` and ``bank_b_*``, no logic
+     - 187.5 ps
+     - 187.5 ps
+     - 93.75 ps
+     - 93.75 ps
+   * - ``mk_gsi_pass2``
+     - ``m_x``, ``m_clip``
+     - output select into ``m_x_data``, and the clip flag into ``m_x_tag``
+     - 109.7 ps, 81.1 ps
+     - 159.7 ps
+     - 20.3 ps, 24.2 ps
+     - 20.3 ps
+
+The bank terms of Pass 2 are wired straight from the stage ports, so they
+keep the budgets of a register input in ``syn/constraint.sdc`` (10 % and
+5 %) from the ideal edge, and the report gives these figures for them. Every
+other port delay is taken from the clock pin of one register of the module,
+``m_centre[0]`` in Pass 1 and ``bank_reg`` in Pass 2, for the reason given
+above. The budget of Pass 2 was measured at lane 0. The other 15 lanes are
+the same module in the stage netlist, each with its own window and history
+bits, and their ports were not measured.
+
+The first layout of ``mk_gsi_pass1_slot2`` (``make pnr-unit
+RUN=mk_gsi_pass1_slot2`` on a copy at commit ``d666040``) ran with
+``syn/constraint.sdc``. Every net is routed with no DRC violation, hold is met with +35.3 ps at the
+fast corner, and setup fails at the slow corner at 74 endpoints with a worst
+slack of -190.2 ps. The routed database was read with OpenROAD, with the
+parasitics that the flow extracted and the propagated clock, and timed
+against the old and the new SDC. The table below gives the worst slack per
+path group, with setup at the slow corner and hold at the fast corner.
+
+.. list-table:: Slack of the routed mk_gsi_pass1_slot2, old and new budget
+   :header-rows: 1
+
+   * - Check and paths
+     - ``syn/constraint.sdc``
+     - ``syn/pnr/mk_gsi_pass1_slot2.sdc``
+   * - setup, from ``s_lane``
+     - -190.2 ps, 74 failing
+     - +69.0 ps
+   * - setup, from ``s_window``
+     - +27.7 ps
+     - +93.0 ps
+   * - setup, register to register
+     - +345.9 ps
+     - +345.9 ps
+   * - setup, register to output
+     - +1010.7 ps
+     - +1082.6 ps
+   * - hold, from the inputs
+     - +46.4 ps
+     - +100.4 ps
+   * - hold, register to register
+     - +35.3 ps
+     - +35.3 ps
+   * - hold, register to output
+     - +241.0 ps
+     - +51.0 ps
+
+Under the old budget every failing endpoint is a sum or carry register of
+the filter (``filter_i.sum_reg``, ``filter_i.carry_reg``) reached from
+``s_lane``, which selects the shift of the whole window ahead of the tap
+sum. No path from a register fails. The old budget starts ``s_lane`` 562.5 ps
+after the ideal edge. The new one starts it 154.8 ps after the clock pin of
+``m_centre[0]``, which the tree reaches 148.5 ps after the edge at the slow
+corner, while the worst endpoint is clocked at 139.4 ps. Hold at the outputs
+falls to +51.0 ps, because the new minimums of -6.8 and -7.1 ps are taken
+from the same clock pin, where the old 93.75 ps was taken from the ideal
+edge. Under the new budget the routed database meets setup with +69.0 ps and
+hold with +35.3 ps. The database was
+placed and repaired against the old budget, so these are checks of the
+constraints, not a layout result. The second attempt is run with ``make
+pnr-unit RUN=mk_gsi_pass1_slot2``, and ``mk_gsi_pass1`` and ``mk_gsi_pass2``
+have not been laid out with the new SDCs.
 
 7.3 Checks
 ----------

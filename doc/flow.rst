@@ -1359,19 +1359,22 @@ the smallest figure.
    * - ``mk_gsi_pass2``
      - ``m_x``, ``m_clip``
      - output select into ``m_x_data``, and the clip flag into ``m_x_tag``
-     - 109.7 ps, 81.1 ps
-     - 159.7 ps
-     - 20.3 ps, 24.2 ps
-     - 20.3 ps
+     - 109.7 ps, 81.1 ps (128.8 ps, 111.2 ps)
+     - 178.8 ps
+     - 20.3 ps, 24.2 ps (20.0 ps, 24.2 ps)
+     - 20.0 ps
 
 The bank terms of Pass 2 are wired straight from the stage ports, so they
 keep the budgets of a register input in ``syn/constraint.sdc`` (10 % and
 5 %) from the ideal edge, and the report gives these figures for them. Every
 other port delay is taken from the clock pin of one register of the module,
 ``m_centre[0]`` in Pass 1 and ``bank_reg`` in Pass 2, for the reason given
-above. The budget of Pass 2 was measured at lane 0. The other 15 lanes are
-the same module in the stage netlist, each with its own window and history
-bits, and their ports were not measured.
+above. The budget of Pass 2 was measured at lane 0, and again at all 16
+lanes by ``syn/pnr/port_budget.tcl`` with ``INSTANCES`` set to
+``g_pass2[*].pass2_i`` (figures in parentheses). Every input has the same
+figure at every lane. The longest output paths are at lane 14 (``m_x``)
+and lane 15 (``m_clip``), so the outputs of the SDC take the figures of all
+lanes.
 
 The first layout of ``mk_gsi_pass1_slot2`` (``make pnr-unit
 RUN=mk_gsi_pass1_slot2`` on a copy at commit ``d666040``) ran with

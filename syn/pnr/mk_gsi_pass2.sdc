@@ -13,11 +13,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # -----------------------------------------------------------------------------
 # Budgets from the stage
 # -----------------------------------------------------------------------------
-# Every port of g_pass2[0].pass2_i other than the bank terms meets a register
-# of mk_gsi_stage, so the budgets between units do not apply. The figures are
+# Every port of a Pass 2 lane other than the bank terms meets a register of
+# mk_gsi_stage, so the budgets between units do not apply. The figures are
 # the worst delays of the stage logic at each port, from make pnr-budget on
 # the stage netlist of make synth-stage, setup at the slow corner and hold at
-# the fast corner.
+# the fast corner. The outputs take the worst of all 16 lanes, which lane 0
+# alone understates.
 #   tag_q          clock-to-Q of the tag history registers (s_model, s_bank)
 #   window_logic   xr_hist_reg and the buffered tag valid bits through the
 #                  valid gate (s_window)
@@ -29,11 +30,11 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set tag_q          116.6
 set window_logic   386.3
 set sample_q       107.6
-set select_logic   109.7
+set select_logic   128.8
 set tag_hold       50.5
 set window_hold    56.6
 set sample_hold    44.2
-set select_hold    20.3
+set select_hold    20.0
 
 # The netlist has no wires, so every maximum gets 50 ps for the wires and
 # clock skew of the stage layout. The minimums get no margin.

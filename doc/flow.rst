@@ -1500,11 +1500,15 @@ copy of the tree at commit ``4942a30``, ``mk_ingest`` on a copy at commit
 ``5f61dff`` (after its codes were reset with their tag) and the other runs on
 a copy at commit ``157ea5c`` with the configs of this section,
 ``mk_bweq_lane`` on a copy at commit ``0d1668a`` with four threads, and
-``mk_regs``, ``mk_cos_lookup``, ``mk_nlms_loop`` and ``mk_nlms_norm`` on a
-copy at commit ``0952f7e`` with four threads, one after the other. The machine has
-8 cores and was shared with other builds at a load average of 11 to 27, and
-up to four runs went side by side with ``NUM_CORES=3`` (``mk_ogcorr`` and
-the first ``mk_ingest`` ran alone with eight threads). Slack is taken after routing,
+``mk_regs``, ``mk_cos_lookup``, the first ``mk_nlms_loop`` and
+``mk_nlms_norm`` on a copy at commit ``0952f7e`` with four threads, one after
+the other, ``mk_gsi_pass1_slot2`` on a copy at commit ``d666040`` with four
+threads, and the second ``mk_nlms_loop`` on a copy at commit ``fdf5898`` with
+three threads. Up to ``mk_nlms_norm`` the machine had 8 cores and was
+shared with other builds at a load average of 11 to 27, and up to four runs
+went side by side with ``NUM_CORES=3`` (``mk_ogcorr`` and the first
+``mk_ingest`` ran alone with eight threads). The last two runs had a machine
+of 6 cores, shared with other builds. Slack is taken after routing,
 with the parasitics that the flow extracted, setup at the slow corner and hold
 at the fast corner. The time and peak memory are those of the flow steps from
 synthesis to the final report. The table is the reStructuredText output of
@@ -1616,14 +1620,14 @@ synthesis to the final report. The table is the reStructuredText output of
      - met
    * - ``mk_nlms_loop``
      - ``mk_nlms``
-     - ``mk_nlms_loop``, 1 of 3, 8.5 % of 291,874 cells
+     - ``mk_nlms_loop``, 1 of 3, 8.5 % of 291,874 cells, port budget of section 7.2.1
      - 24,780
-     - 28,029
-     - -261.2 ps
-     - +26.1 ps
+     - 25,556
+     - +96.9 ps
+     - +23.9 ps
      - 0
-     - 41 min, 7.6 GB
-     - missed, setup at 70 output ports
+     - 1 h 20 min, 7.3 GB
+     - met
    * - ``mk_nlms_norm``
      - ``mk_nlms``
      - ``mk_nlms_norm`` with its ``mk_recip``, 1 of 3, 18.6 % of 291,874 cells
@@ -1691,10 +1695,20 @@ iterations (5,039, 1,619, 1,594, 39 and 0 violations), against more than
 Setup slack at the fast corner and hold slack at the slow corner are
 +682.0 ps and +112.2 ps.
 
-``mk_nlms_loop`` is the first attempt at this module. Every net is routed
-with no violation left after four iterations (3,152, 233, 91 and 0), and hold
-is met at both corners (+26.1 ps at the fast corner, +44.6 ps at the slow
-corner, 506 hold buffers). Setup fails at the slow corner at 70 endpoints,
+``mk_nlms_loop`` met in its second attempt, which took the port budget of
+section 7.2.1 (``syn/pnr/mk_nlms_loop.sdc``). It ran with three threads
+beside the final steps of ``mk_gsi_pass1_slot2``, runs to global routing of
+other modules, gate-level builds and a CI run, at a load average of 7 to 12.
+Detailed routing needed four iterations (3,277, 285, 86 and 0 violations)
+and peaked at 7.3 GB. Setup slack at the fast corner and hold slack at the
+slow corner are +910.1 ps and +30.2 ps. The first attempt, with the
+budget between units, is described below, and its row in the table above is
+replaced by that of the second.
+
+The first attempt at this module routed every net with no violation left
+after four iterations (3,152, 233, 91 and 0) and met hold at both corners
+(+26.1 ps at the fast corner, +44.6 ps at the slow corner, 506 hold
+buffers), in 41 min at 7.6 GB. Setup failed at the slow corner at 70 endpoints,
 all of them output ports (``m_alpha`` and the other new parameter values,
 worst -261.2 ps, total -12,422.9 ps). These outputs leave the update
 arithmetic and the clamp without a register, and the run times them against
@@ -1703,8 +1717,8 @@ port between units. Inside ``mk_nlms`` they drive the parameter registers of
 the unit directly, and ``make synth-unit UNIT=mk_nlms`` meets that path
 with +155.0 ps (Merak-TIADC Estimator, section 11). Every register endpoint of the
 run meets setup, the worst at +90.0 ps, as a query of the routed database
-with the flow's parasitics found. The second attempt takes the port budget
-of section 7.2.1 and has not been made.
+with the flow's parasitics found. The second attempt took the port budget
+of section 7.2.1.
 
 Before it, the flow of ``mk_nlms_loop`` was run with the budget of section
 7.2.1 to the resizer step (flow target ``3_4_place_resized`` through the
@@ -1773,7 +1787,6 @@ Against the old budget the same database misses hold from the inputs by
 registers are clocked late by the tree. On the routed first attempt the new
 budget leaves +76.1 ps of hold at the outputs and +98.4 ps from the inputs
 at the fast corner. These are checks of the constraints, not layout results.
-The second attempt is run with ``make pnr-unit RUN=mk_nlms_loop``.
 
 ``mk_nlms_norm`` maps to 54,252 cells on the present RTL, against 39,367 on
 the estimator RTL of the earlier table of section 7.1, so it ran above the

@@ -211,35 +211,46 @@ are reported without failing it. The open items are listed in the table.
        (``syn/pnr/mk_axis_out.mk``). The cause has not been found
        (Merak-TIADC Build and Check Flow, section 7.4).
    * - Layout covers part of the design
-     - Ten runs meet every layout check (Merak-TIADC Build and Check Flow,
+     - Eleven runs meet every layout check (Merak-TIADC Build and Check Flow,
        section 7.4): ``mk_ingest``, ``mk_ogcorr``, ``mk_regs`` and
        ``mk_calsched`` whole, and ``mk_guard_resid``, ``mk_pbank_div``,
-       ``mk_cos_lookup``, ``mk_nlms_norm``, ``mk_bweq_lane`` and
-       ``mk_gsi_agsi`` at one slot (8.9 % of ``mk_guard``, 9.0 % of
-       ``mk_pbank``, 6.6 % of ``mk_farrow_est``, 18.6 % of ``mk_nlms``,
-       6.9 % of ``mk_bweq``, 0.6 % of the stage). The
-       ``mk_calsched`` and ``mk_ingest`` runs are of their RTL before the
-       reference configuration error. ``mk_axis_out`` has no layout
-       (item above). The second attempt of
-       ``mk_guard_wdog`` was in detailed routing when these results were
-       taken. ``mk_nlms_loop`` missed setup at 70 output ports in its first
-       attempt (item below). ``mk_gsi_pass1_slot2`` was not
-       started. ``mk_guard_oob`` (45,109 cells), Pass 1 slot 0, one
-       Pass 2 lane and aGSI at three slots are above 40,000 cells and were
-       not run, although ``make pnr`` holds them. ``mk_pbank``, ``mk_guard``,
-       ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no run
-       as whole units, and their logic outside the laid-out modules has no
-       layout (section 7.5).
-   * - ``mk_nlms_loop`` misses setup at its output ports
-     - The first layout attempt (``make pnr-unit RUN=mk_nlms_loop``) routed
-       every net with no violation and met hold, and failed setup at the
-       slow corner at 70 endpoints, all of them output ports, worst
-       -261.2 ps. The new parameter values leave the update arithmetic and
-       the clamp without a register and are timed against the 30 % output
-       budget of ``syn/constraint.sdc``, while inside ``mk_nlms`` they drive
-       the parameter registers directly. Every register endpoint of the run
-       meets setup (+90.0 ps worst). No second attempt has been made
-       (Merak-TIADC Build and Check Flow, section 7.4).
+       ``mk_cos_lookup``, ``mk_nlms_loop``, ``mk_nlms_norm``,
+       ``mk_bweq_lane`` and ``mk_gsi_agsi`` at one slot (8.9 % of
+       ``mk_guard``, 9.0 % of ``mk_pbank``, 6.6 % of ``mk_farrow_est``, 8.5 %
+       and 18.6 % of ``mk_nlms``, 6.9 % of ``mk_bweq``, 0.6 % of the stage).
+       The ``mk_calsched`` and ``mk_ingest`` runs are of their RTL before the
+       reference configuration error. ``mk_axis_out`` has no layout (item
+       above). ``mk_guard_wdog`` has no result. ``mk_gsi_pass1_slot2``
+       missed setup in its first attempt (item below). ``mk_guard`` whole was
+       taken to global routing only, and ``mk_pbank`` whole, Pass 1 slot 0,
+       the Pass 2 lane, ``mk_guard_oob`` and aGSI at three slots have not
+       run. ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no
+       run as whole units, and their logic outside the laid-out modules has
+       no layout (section 7.5).
+   * - Pass 1 slot 2 misses setup at its input ports
+     - The first layout attempt (``make pnr-unit RUN=mk_gsi_pass1_slot2``)
+       routed every net with no violation and met hold, and failed setup at
+       the slow corner at 74 endpoints, worst -190.2 ps, every one on a path
+       from the input port ``s_lane``, which takes the 30 % input budget of
+       ``syn/constraint.sdc``. Against the port budget that ``make
+       pnr-budget`` takes from the stage netlist
+       (``syn/pnr/mk_gsi_pass1_slot2.sdc``) the routed database meets setup
+       with +69.0 ps and hold with +35.3 ps. This is a check of the
+       constraints, and the second attempt has not been made (Merak-TIADC
+       Build and Check Flow, sections 7.2.1 and 7.4).
+   * - Whole-unit runs take their input hold budget from the ideal clock edge
+     - ``syn/constraint.sdc`` gives every input of a unit a minimum delay of
+       5 % from the ideal edge, while the clock tree reaches the registers of
+       the unit some 140 to 180 ps late. Run to global routing, whole
+       ``mk_guard`` got 19,530 hold buffers (65,271 cells after synthesis,
+       89,513 after global routing), the clock tree step did not finish its
+       hold repair (-182.4 ps left, from ``oob_data``), and after global
+       routing setup and hold miss by 15.4 and 15.2 ps. At about 0.28 MB per
+       cell its detailed routing would need about 25 GB, more than the
+       machine has. The module runs take their minimum delays from a
+       register clock pin of the module (section 7.2.1), and the whole-unit
+       runs need the same before ``mk_guard`` and ``mk_pbank`` go on
+       (Merak-TIADC Build and Check Flow, section 7.5.2).
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit

@@ -98,10 +98,11 @@ been made says so.
 | Layout, `mk_regs` whole | as above | met, +279.9 / +52.2 ps, 0 DRC | `make pnr-unit RUN=mk_regs` | `0952f7e` |
 | Layout, `mk_cos_lookup` (6.6 % of `mk_farrow_est`) | as above | met, +119.0 / +95.6 ps, 0 DRC | `make pnr-unit RUN=mk_cos_lookup` | `0952f7e` |
 | Layout, `mk_guard_wdog` | as above | no result | `make pnr-unit RUN=mk_guard_wdog` | Build and Check Flow, section 7.5 |
-| Layout, `mk_nlms_loop` (1 of 3 in `mk_nlms`) | as above | not met in the first attempt, 0 DRC, hold +26.1 ps, setup -261.2 ps at 70 output ports timed at the unit-port budget, every register endpoint at +90.0 ps or more | `make pnr-unit RUN=mk_nlms_loop` | `0952f7e`, Build and Check Flow, section 7.4 |
+| Layout, `mk_nlms_loop` (1 of 3 in `mk_nlms`) | as above | met in the second attempt with its port budget from `mk_nlms`, +96.9 / +23.9 ps, 0 DRC; the first, at the unit-port budget, missed setup at 70 output ports (-261.2 ps) | `make pnr-budget RUN=mk_nlms_loop`, `make pnr-unit RUN=mk_nlms_loop` | `fdf5898`, Build and Check Flow, sections 7.2.1 and 7.4 |
 | Layout, `mk_nlms_norm` (1 of 3 in `mk_nlms`) | as above | met, +3.7 / +24.9 ps, 0 DRC | `make pnr-unit RUN=mk_nlms_norm` | `0952f7e` |
-| Layout, `mk_gsi_pass1_slot2` (Pass 1 slot 2, 2.0 % of the stage) | as above | not met in the first attempt, 0 DRC, hold +35.3 ps, setup -190.2 ps at 74 endpoints from input ports timed at the unit-port budget | `make pnr-unit RUN=mk_gsi_pass1_slot2` | `d666040`, Build and Check Flow, section 7.4 |
-| Layout, `mk_guard_oob`, `mk_gsi_pass1`, `mk_gsi_pass2`, `mk_gsi_agsi` (above 40,000 cells) | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
+| Layout, `mk_gsi_pass1_slot2` (Pass 1 slot 2, 2.0 % of the stage) | as above | not met in the first attempt, 0 DRC, hold +35.3 ps, setup -190.2 ps at 74 endpoints from input ports timed at the unit-port budget; the routed database meets setup with +69.0 ps against the port budget from the stage netlist, and the second attempt has not run | `make pnr-unit RUN=mk_gsi_pass1_slot2` | `d666040`, Build and Check Flow, section 7.4 |
+| Layout, `mk_guard` whole | as above | not run to the end; taken to global routing, where the unit-port input budget from the ideal clock edge left 19,530 hold buffers (89,513 cells) and -15.4 / -15.2 ps | `make pnr-unit RUN=mk_guard` (flow to `grt`) | `de2e53c`, Build and Check Flow, section 7.5.2 |
+| Layout, `mk_pbank` whole, `mk_guard_oob`, `mk_gsi_pass1`, `mk_gsi_pass2`, `mk_gsi_agsi` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
 | Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue; `top.bandwidth` and `top.apb_read_timing` (`irq` raised and cleared) exact in every unit netlist but `mk_nlms` and in the glue; `top.soak` exact in `mk_farrow_est` and `mk_bweq` | `make gate` | `0952f7e` and `d666040`, Build and Check Flow, section 11.4 |
 | Gate level, stage aGSI and Pass 1 slot 0 | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, Build and Check Flow, section 11.4 |
 | Gate level, stage Pass 1 slots 1 and 2, Pass 2 lane, own module | as above | `top.smoke` and `top.mode_change` exact, each in stage 1, and `top.bandwidth` and `top.apb_read_timing` exact with the own module | `make gate GATE_UNITS=stage.<part>` | `d666040`, RTL of `0952f7e`, Build and Check Flow, section 11.4 |

@@ -1115,7 +1115,8 @@ repair steps of the flow, which repair hold at both corners.
 ``mk_pbank``, ``mk_guard``, ``mk_farrow_est``, ``mk_nlms`` and ``mk_bweq``
 use ``LANES`` and ``MAX_RESERVED`` from ``rtl/mk_defs.vh`` and have no
 parameter for fewer lanes or slots, so they are laid out as the modules that
-they contain. Each module run uses the file list of its unit and the
+they contain. ``mk_pbank`` and ``mk_guard``, at about 65,000 cells, also have
+whole-unit runs (section 7.5.2). Each module run uses the file list of its unit and the
 parameters that the unit gives the module. The filter of a ``mk_bweq`` lane
 is ``mk_gsi_tap_sum`` with two slot tables that ``mk_bweq`` builds from
 ``BWEQ_E`` of ``rtl/mk_coeffs.vh``. ``syn/pnr/mk_bweq_lane.mk`` rebuilds them
@@ -1961,22 +1962,27 @@ could finish is not counted as an attempt.
      - 13,574
      - no result. The first attempt stopped in pin placement at 3,552 ports
        against 3,028 pin slots, and ``syn/pnr/mk_guard_wdog.mk`` now places
-       the pins one track apart. The second attempt, with that config, has
-       not completed.
+       the pins one track apart. No result of a second attempt, with that
+       config, is kept.
    * - ``mk_gsi_pass1_slot2``
      - 39,483
-     - not started, because layouts run one at a time and these could not
-       finish beside the runs above
+     - first attempt missed setup at its input ports under the budget
+       between units (section 7.4). The second attempt, with the port budget
+       of section 7.2.1, has no result yet.
    * - ``mk_guard_oob``
      - 45,109
      - above 40,000 cells, and ``mk_guard_oob`` has no parameter for a
        smaller size
-   * - ``mk_gsi_pass1``, ``mk_gsi_pass2``, ``mk_gsi_agsi``
-     - 59,867, 56,153, 96,707
-     - above 40,000 cells, and detailed routing at the rate of ``mk_ogcorr``
-       would need about 18 to 32 GB with eight threads. Pass 2 is one lane
-       already. The stage runs under 40,000 cells are Pass 1 slot 2 and aGSI
-       at one slot.
+   * - ``mk_gsi_pass1``, ``mk_gsi_pass2``
+     - 59,867, 56,153
+     - not run. Detailed routing needs about 0.28 MB per cell (12.6 GB for
+       Pass 1 slot 2 at 54,941 cells, 15.3 GB for ``mk_nlms_norm`` at
+       57,726), so each must run alone. Both runs take the port budget of
+       section 7.2.1 from the stage netlist. Pass 2 is one lane already.
+   * - ``mk_gsi_agsi``
+     - 96,707
+     - above the 70,000 cells that detailed routing fits on a 23 GB machine.
+       aGSI at one slot (``mk_gsi_agsi_slot1``) is laid out.
    * - ``mk_axis_out``
      - 5,195 (2,949 on the earlier RTL)
      - both attempts on the earlier RTL stopped in the clock tree step at the

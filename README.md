@@ -134,16 +134,21 @@ synthesized apart from stage 1. `make synth` does not fail on a negative
 slack, so its table must be read (Build and Check Flow, section 6).
 
 `make pnr` lays out, from one config (`syn/config.mk`) and one SDC, the units
-of up to 40,000 cells whole (`mk_ingest`, `mk_ogcorr`, `mk_calsched`,
-`mk_axis_out` and `mk_regs`, the last two with floorplans of their own). The
-larger units have no parameter for fewer lanes or slots and go as the
-modules they contain: `mk_pbank_div`, `mk_cos_lookup` of `mk_farrow_est`,
+of up to 70,000 cells whole (`mk_ingest`, `mk_ogcorr`, `mk_calsched`,
+`mk_axis_out`, `mk_regs`, `mk_guard` and `mk_pbank`, three of them with
+floorplans of their own). The larger units have no parameter for fewer lanes
+or slots and go as the modules they contain, and `mk_guard` and `mk_pbank`
+also do: `mk_pbank_div`, `mk_cos_lookup` of `mk_farrow_est`,
 `mk_guard_resid`, `mk_guard_wdog` and `mk_guard_oob`, `mk_nlms_loop` and
 `mk_nlms_norm`, and one `mk_bweq` lane filter. A stage with fewer lanes does
 not fit its latency at full filter length, so the stage goes as the modules
 that its synthesis keeps: Pass 1 slots 0 and 2, one Pass 2 lane, and aGSI at
-three slots and at one. Every run synthesizes its RTL again, and the logic of
-a unit outside its modules has no layout (Build and Check Flow, section 7).
+three slots and at one. The runs of `mk_nlms_loop` and of the stage
+modules take their port delays from the logic of their unit around them,
+which `make pnr-budget` measures on the unit netlist, and the other runs take
+the budgets between units of the one SDC.
+Every run synthesizes its RTL again, and the logic of a unit outside its
+modules has no layout (Build and Check Flow, section 7).
 
 `make gate` runs `top.smoke`, `top.mode_change`, `top.bandwidth` and
 `top.apb_read_timing` with the netlists of one or a few units in an otherwise

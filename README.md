@@ -133,8 +133,8 @@ port. No path is timed through two units, and stages 2 to 6 are not
 synthesized apart from stage 1. `make synth` does not fail on a negative
 slack, so its table must be read (Build and Check Flow, section 6).
 
-`make pnr` lays out, from one config (`syn/config.mk`) and one SDC, the units
-of up to 70,000 cells whole (`mk_ingest`, `mk_ogcorr`, `mk_calsched`,
+`make pnr` lays out, from one config (`syn/config.mk`), the units of up to
+70,000 cells whole (`mk_ingest`, `mk_ogcorr`, `mk_calsched`,
 `mk_axis_out`, `mk_regs`, `mk_guard` and `mk_pbank`, three of them with
 floorplans of their own). The larger units have no parameter for fewer lanes
 or slots and go as the modules they contain, and `mk_guard` and `mk_pbank`
@@ -146,8 +146,7 @@ that its synthesis keeps: Pass 1 slots 0 and 2, one Pass 2 lane, and aGSI at
 three slots and at one. The runs of `mk_nlms_loop` and of the stage
 modules take their port delays from the logic of their unit around them,
 which `make pnr-budget` measures on the unit netlist, and the other runs take
-the budgets between units of the one SDC.
-Every run synthesizes its RTL again, and the logic of a unit outside its
+the budgets between units of `syn/constraint.sdc`. Every run synthesizes its RTL again, and the logic of a unit outside its
 modules has no layout (Build and Check Flow, section 7).
 
 `make gate` runs `top.smoke`, `top.mode_change`, `top.bandwidth` and

@@ -323,7 +323,7 @@ netlist=$(or $(6),$$($(1) print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: *//p')/1_2
 corner=$(or $(word 1,$(4)),WC); \
 libs=$$($(1) print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: *//p"); \
 test -f $$netlist || { echo "ERROR: $$netlist is missing"; exit 1; }; \
-if [ -z "$$(find $$netlist syn/constraint.sdc syn/sta.tcl syn/config.mk $(5) -newer $(3) 2> /dev/null)" ] && \
+if [ -z "$$(find $$netlist syn/constraint.sdc syn/sta.tcl syn/sta_setup.tcl syn/config.mk $(5) -newer $(3) 2> /dev/null)" ] && \
    [ -f $(3) ]; then echo "$(3) is newer than its inputs"; else \
 NETLIST=$$netlist TOP=$(2) LIB_FILES="$$libs" SDC_FILE=syn/constraint.sdc \
   CORNER=$$corner CHECK=$(or $(word 2,$(4)),setup) BOUNDARY_NETLIST=$(5) \

@@ -4,19 +4,7 @@
 # Environment: NETLIST, TOP, LIB_FILES, SDC_FILE, REPORT, and optionally
 # CHECK (setup, the default, or hold), CORNER (label) and BOUNDARY_NETLIST
 
-set check  [expr {[info exists ::env(CHECK)] ? $::env(CHECK) : "setup"}]
-set corner [expr {[info exists ::env(CORNER)] ? $::env(CORNER) : "WC"}]
-if { $check eq "setup" } {
-  set delay_type max
-} elseif { $check eq "hold" } {
-  set delay_type min
-} else {
-  error "CHECK must be setup or hold, not $check"
-}
-
-foreach lib $::env(LIB_FILES) {
-  read_liberty $lib
-}
+source [file join [file dirname [file normalize [info script]]] sta_setup.tcl]
 
 # Unit boundaries of the top-level glue, one flop per port bit
 set boundary [expr {[info exists ::env(BOUNDARY_NETLIST)] && $::env(BOUNDARY_NETLIST) ne ""}]

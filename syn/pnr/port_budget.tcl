@@ -5,19 +5,7 @@
 # instances in TOP), LIB_FILES, SDC_FILE, REPORT, and optionally CHECK (setup,
 # the default, or hold) and CORNER (label)
 
-set check  [expr {[info exists ::env(CHECK)] ? $::env(CHECK) : "setup"}]
-set corner [expr {[info exists ::env(CORNER)] ? $::env(CORNER) : "WC"}]
-if { $check eq "setup" } {
-  set delay_type max
-} elseif { $check eq "hold" } {
-  set delay_type min
-} else {
-  error "CHECK must be setup or hold, not $check"
-}
-
-foreach lib $::env(LIB_FILES) {
-  read_liberty $lib
-}
+source [file join [file dirname [file normalize [info script]]] ../sta_setup.tcl]
 read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC_FILE)

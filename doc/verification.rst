@@ -637,12 +637,13 @@ not reached.
 ==========
 
 The results below come from ``make test`` on seed 1, with ``check.py``
-comparing every passing top-level run with the bit-accurate model. Every
-top-level run, the failing ones included, matched the model exactly. The
-failing runs are the known failures of ``dv/known_failures.txt``, which
-``make test`` does not compare, so ``check.py`` was run on their outputs
-separately. The table gives the
-figures that the tests measure.
+comparing every top-level run with the bit-accurate model, the runs that
+miss a target figure included. Every top-level run matched the model
+exactly. The failing runs are the known failures of
+``dv/known_failures.txt``, each of which ``make test`` counts as expected
+only when its run equals the model and misses a target figure alone
+(Merak-TIADC Build and Check Flow, section 4). The table gives the figures
+that the tests measure.
 
 .. list-table:: Measured results (make test, seed 1)
    :header-rows: 1

@@ -2488,6 +2488,16 @@ ran one after the other at these commits.
        and coverage (100% of lines and branches, every test plan cover
        point) passed. The top-level build took 1,503 s, and the run used
        3,720 s of user and 240 s of system time
+   * - 6
+     - ``7cc2e53``
+     - 27 min (1,632 s)
+     - fresh clone, empty ``HOME``, no core pinning, beside two layout runs,
+       runs to global routing and gate-level builds. Lint, test (82 runs,
+       each of the 13 known failures compared with the model and counted
+       as expected), elab, formal (8 runs), mutants (33 killed) and coverage
+       (100% of lines and branches, every test plan cover point) passed.
+       The run used 3,394 s of user and 227 s of system time with a peak of
+       3.3 GB in one process
 
 The slang front end read ``mk_top.v`` alone in 417 s before the row tables of
 ``mk_gsi_tap_sum`` were built once per instance, and in 41 s after. ``make

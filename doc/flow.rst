@@ -2498,6 +2498,13 @@ ran one after the other at these commits.
        (100% of lines and branches, every test plan cover point) passed.
        The run used 3,394 s of user and 227 s of system time with a peak of
        3.3 GB in one process
+   * - 6
+     - ``ae9f49f``
+     - 23 min (1,408 s)
+     - as the run above, beside a layout run and a gate-level build, on a
+       commit whose files read by ``make ci`` are those of ``7cc2e53``. Every
+       check passed with the same counts. The run used 3,259 s of user and
+       220 s of system time with a peak of 3.3 GB in one process
 
 The slang front end read ``mk_top.v`` alone in 417 s before the row tables of
 ``mk_gsi_tap_sum`` were built once per instance, and in 41 s after. ``make
@@ -3152,6 +3159,12 @@ a test compared the same records, which the first row gives.
      - exact match, 14.5 s and 16.1 s
      - exact match, 55.4 s
      - exact match, 26.3 s
+   * - ``mk_nlms``
+     - ``b6991e44f0``
+     - 291,874 cells, Verilator 708 s and 8.4 GB, C++ 309 s and 3.8 GB
+     - exact match, 11.8 s and 13.9 s
+     - exact match, 58.6 s
+     - exact match, 26.7 s
    * - ``stage.top``
      - stage ``c36e7e5343``
      - 20,054 cells, Verilator 223 s and 2.7 GB, C++ 189 s and 2.4 GB

@@ -123,7 +123,7 @@ are reported without failing it. The open items are listed in the table.
      - ``.ci/run`` on a fresh clone took 32 min at ``0952f7e`` and 40 min at
        ``7fbdee1`` on two cores, and 37 min at ``de623b8`` on eight cores, each
        on a machine shared with other builds (Merak-TIADC Build and Check Flow,
-       section 10.3). The build of the top-level testbench takes most of it
+       section 10.3). The later runs on six shared cores took 27 and 23 min. The build of the top-level testbench takes most of it
        (1,226 s and 1,503 s of the two-core runs).
    * - Verilator places no coverage point on a continuous assignment
      - Coverage of the datapath is judged by the exact model comparison.
@@ -260,19 +260,18 @@ are reported without failing it. The open items are listed in the table.
        and Check Flow, section 11.4). The stage netlist is never simulated
        whole. Each run keeps the other parts of stage 1, Pass 2 lanes 1 to 15
        and stages 2 to 6 in RTL.
-   * - The ``mk_nlms`` netlist and the kept modules of the stage have run
-       only the timing model at gate level
+   * - The kept modules of the stage have run only the timing model at gate
+       level
      - ``make gate`` runs ``top.bandwidth``, which takes the bandwidth
        model in auto mode, and ``top.apb_read_timing``, which raises ``irq``
        and clears it, besides ``top.smoke`` and ``top.mode_change``. All four
-       matched the model exactly on the glue and every unit netlist other
-       than ``mk_nlms`` and on the own module of the stage, and ``top.soak``,
-       the one test in which the window-invalid term of ``mk_bweq`` reaches
-       a beat on its own, matched on ``mk_farrow_est`` and ``mk_bweq``
-       (Merak-TIADC Build and Check Flow, section 11.4). The ``mk_nlms`` netlist and the kept modules of
-       the stage netlist ran only ``top.smoke`` and ``top.mode_change``, in
-       which the timing model is in force and ``irq`` stays low, so they have
-       not been simulated in the bandwidth model or with ``irq`` high.
+       matched the model exactly on the glue, on every unit netlist and on
+       the own module of the stage, and ``top.soak``, the one test in which
+       the window-invalid term of ``mk_bweq`` reaches a beat on its own,
+       matched on ``mk_farrow_est`` and ``mk_bweq`` (Merak-TIADC Build and
+       Check Flow, section 11.4). The aGSI, Pass 1 and Pass 2 modules of the
+       stage netlist ran only ``top.smoke`` and ``top.mode_change``, in which
+       the timing model is in force and ``irq`` stays low.
    * - The X-start check assumes a low first cycle for some tag valids
      - The bench holds a valid from another unit low in the first cycle
        after reset, and the run of the producing unit checks that hold only

@@ -83,7 +83,7 @@ been made says so.
 | Code coverage | 90 % of lines and branches, the test plan's cover points | 100 % of lines and branches | `make coverage` | CI at `7fbdee1` |
 | Formal | proofs at small sizes where the block has ordering, ownership, loss or progress to show | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | CI at `7fbdee1` |
 | Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | CI at `7fbdee1` |
-| CI time | aims at half an hour | 32 min at `0952f7e` and 40 min at `7fbdee1` on two cores, fresh clone, empty `HOME`, above the aim (known issue) | `.ci/run` (`make ci`) | Build and Check Flow, section 10.3 |
+| CI time | aims at half an hour | 32 min at `0952f7e` and 40 min at `7fbdee1` on two cores, above the aim (known issue), and 23 min at `ae9f49f` on six shared cores, each on a fresh clone with an empty `HOME` | `.ci/run` (`make ci`) | Build and Check Flow, section 10.3 |
 | Synthesis, every unit and the stage, 1875 ps | full-size design synthesized and timed, failing paths fixed in the RTL | met in every unit, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 / +36.7 ps, 1 h 2 min and 6.2 GB peak | `make synth` | `aa03c9c`, Build and Check Flow, section 6.5 |
 | Synthesis, every unit of the present RTL | as above | met at both corners in every unit but `mk_axis_out`, least setup slack +2.5 ps (`mk_farrow_est`); `mk_axis_out` -1.4 ps of hold at the macro write pins with ideal clocks | `make synth-unit UNIT=<unit>` | `0952f7e`, Build and Check Flow, section 6.6 |
 | Synthesis, stage and glue of the present RTL | as above | stage 1,983,885 cells at +59.4 / +36.7 ps, glue at +1253.1 / +21.7 ps, no failing endpoint | `make synth-stage-netlist`, `make synth-stage-sta`, `make synth-stage-hold`, `make synth-glue-sta` | `0952f7e`, Build and Check Flow, section 6.6 |
@@ -103,7 +103,7 @@ been made says so.
 | Layout, `mk_gsi_pass1_slot2` (Pass 1 slot 2, 2.0 % of the stage) | as above | not met in the first attempt, 0 DRC, hold +35.3 ps, setup -190.2 ps at 74 endpoints from input ports timed at the unit-port budget; the routed database meets setup with +69.0 ps against the port budget from the stage netlist, and the second attempt has not run | `make pnr-unit RUN=mk_gsi_pass1_slot2` | `d666040`, Build and Check Flow, section 7.4 |
 | Layout, `mk_guard` whole | as above | not run to the end; taken to global routing, where the unit-port input budget from the ideal clock edge left 19,530 hold buffers (89,513 cells) and -15.4 / -15.2 ps | `make pnr-unit RUN=mk_guard` (flow to `grt`) | `de2e53c`, Build and Check Flow, section 7.5.2 |
 | Layout, `mk_pbank` whole, `mk_guard_oob`, `mk_gsi_pass1`, `mk_gsi_pass2`, `mk_gsi_agsi` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
-| Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue; `top.bandwidth` and `top.apb_read_timing` (`irq` raised and cleared) exact in every unit netlist but `mk_nlms` and in the glue; `top.soak` exact in `mk_farrow_est` and `mk_bweq` | `make gate` | `0952f7e` and `d666040`, Build and Check Flow, section 11.4 |
+| Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue; `top.bandwidth` and `top.apb_read_timing` (`irq` raised and cleared) exact in every unit netlist and the glue; `top.soak` exact in `mk_farrow_est` and `mk_bweq` | `make gate` | `0952f7e` and `d666040`, Build and Check Flow, section 11.4 |
 | Gate level, stage aGSI and Pass 1 slot 0 | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, Build and Check Flow, section 11.4 |
 | Gate level, stage Pass 1 slots 1 and 2, Pass 2 lane, own module | as above | `top.smoke` and `top.mode_change` exact, each in stage 1, and `top.bandwidth` and `top.apb_read_timing` exact with the own module | `make gate GATE_UNITS=stage.<part>` | `d666040`, RTL of `0952f7e`, Build and Check Flow, section 11.4 |
 | X-start, every unit netlist, the stage's own module and the glue wiring | started from X in Icarus, every control output known after reset | passed after resets of one and four edges; a valid that `mk_top` holds low for some cycles after reset is held as long on the bench, and the producer's run checks that hold | `make gate-reset` | `0952f7e` and `d666040`, Build and Check Flow, section 11.4 |

@@ -913,8 +913,8 @@ rejects every error above six times the mean, which holds the parameters,
 and eight rejections in a row on one sub-ADC return the guard to
 acquisition, where the watchdog is disarmed. The watchdog catches a residual
 that grows within the bound of the residual test, by a factor of four over a
-window. A step size above 2 in acquisition, where only the ceiling applies,
-is caught by neither.
+window. A step size of 2 or more, which neither would catch in acquisition,
+is refused at the register (section 10.3).
 
 8. Outputs
 ==========
@@ -1176,6 +1176,45 @@ error lasts the estimator state therefore moves only by a load, and auto
 commits keep writing the banks with the same parameters. The ports and
 registers that report the error are given in the Interface Specification,
 section 3.4.
+
+10.3 Register limits
+--------------------
+
+Two settings would run the estimator outside its design range on their own,
+so their registers refuse a write beyond the limit with ``PSLVERR`` and keep
+the value they hold (Interface Specification, section 6.1).
+
+.. list-table:: Estimator register limits
+   :header-rows: 1
+
+   * - Register
+     - Largest legal value
+     - Reason
+   * - ``MU``
+     - 0x1FFFF (2 - 2^-16)
+     - the update multiplies the error along ``g`` by ``1 - mu*|g|^2/(zeta +
+       |g|^2)``, which reaches -1 at ``mu`` 2, so NLMS diverges from there
+   * - ``TRIM_AMP``
+     - 0x145A2 (1.2720)
+     - ``u_2`` of the timing model saturates at the band edge from 0x145A6,
+       and a bound over the whole design band and every phase keeps every
+       ``u_l`` of both models inside its 23-bit range up to 0x145A2
+
+The ``TRIM_AMP`` limit is the least saturating value over the band less the
+margin of the bound (``u_1`` and ``u_3`` of the timing model saturate from
+0x1977F and 0x1874A, and no term of the bandwidth model and not ``u_0`` of
+the timing model saturates at any 18-bit value). A matched trim above 1.27
+would need a tone of more than 1.27 of full scale at the sub-ADC input, which
+no converter with a gain near 1 keeps in range.
+
+The same ``MU`` limit applies to LMS. The first element of ``g`` is exactly 1,
+so an LMS step of 2 or more multiplies the offset error by ``1 - mu``, at
+least 1 in size, and LMS diverges as well. Below 2, LMS is stable only while
+``mu*|g|^2`` stays below 2 at every update, and ``|g|^2`` depends on the
+reference and grows with ``TRIM_AMP``. That bound depends on other
+registers, so it is not checked, and a larger LMS step is caught only by the
+watchdog outside acquisition. The recommended LMS step of section 10.1
+(0.5) keeps ``mu*|g|^2`` below 2 up to ``|g|^2`` of 4.
 
 11. Implementation Results
 ==========================

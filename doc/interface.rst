@@ -364,10 +364,29 @@ The per-beat flags are listed below.
 
 Every APB transfer completes in its access phase with no wait state.
 ``PSLVERR`` is returned for an unmapped address, for a write to a read-only
-register and for an ``MSIGMA`` write of a value that is not odd or lies outside
-7 to 63. Such a write changes nothing, and an unmapped read returns zero.
+register, and for a write whose field value breaks the limit of its register
+below. Such a write changes nothing, and an unmapped read returns zero.
 Byte strobes apply to every write, including ``CMD`` and ``IRQ_STATUS``, and
-the ``MSIGMA`` check uses the value after the strobes are merged. ``CMD``
+each limit is checked on the field value after the strobes are merged, with
+the bits above the field ignored.
+
+.. list-table:: Register write limits
+   :header-rows: 1
+
+   * - Register
+     - Legal field value
+     - Reason
+   * - ``MSIGMA``
+     - odd, 7 to 63
+     - reserved instants at least seven samples apart
+   * - ``MU``
+     - 0x00000 to 0x1FFFF (below 2.0)
+     - NLMS and LMS diverge from a step size of 2 (Merak-TIADC Estimator,
+       section 10.3)
+   * - ``TRIM_AMP``
+     - 0x00000 to 0x145A2 (1.2720 of full scale)
+     - no reference term ``u_l`` saturates at any legal ``REF_FREQ`` in
+       either model (Merak-TIADC Estimator, section 10.3) ``CMD``
 reads as zero without an error, and the word at offset +C of ``STAGE`` and
 ``LIVE`` is unmapped. A written value holds from the cycle after the access
 phase, and a ``CMD`` bit acts as a one-cycle pulse in that cycle.
@@ -433,7 +452,7 @@ values in hexadecimal.
      - ``MU``
      - RW
      - 00010000
-     - 17:0 step size, unsigned Q2.16
+     - 17:0 step size, unsigned Q2.16, below 2.0
    * - 0x018
      - ``ZETA``
      - RW
@@ -458,7 +477,8 @@ values in hexadecimal.
      - ``TRIM_AMP``
      - RW
      - 00008000
-     - 17:0 estimator reference amplitude, unsigned Q2.16 of full scale
+     - 17:0 estimator reference amplitude, unsigned Q2.16 of full scale, at
+       most 0x145A2
    * - 0x02C
      - ``COMMIT_INTERVAL``
      - RW

@@ -366,25 +366,26 @@ Every APB transfer completes in its access phase with no wait state.
 ``PSLVERR`` is returned for an unmapped address, for a write to a read-only
 register, and for a write whose field value breaks the limit of its register
 below. Such a write changes nothing, and an unmapped read returns zero.
-Byte strobes apply to every write, including ``CMD`` and ``IRQ_STATUS``, and
-each limit is checked on the field value after the strobes are merged, with
-the bits above the field ignored.
+Byte strobes apply to every write, including ``CMD`` and ``IRQ_STATUS``.
+Each limit is checked on the whole 32-bit word after the strobes are merged
+with the register's value, so a word with any bit set above the field is
+refused as well (an ``MU`` word of 0x00040000 is refused, not taken as 0).
 
 .. list-table:: Register write limits
    :header-rows: 1
 
    * - Register
-     - Legal field value
+     - Legal merged word
      - Reason
    * - ``MSIGMA``
      - odd, 7 to 63
      - reserved instants at least seven samples apart
    * - ``MU``
-     - 0x00000 to 0x1FFFF (below 2.0)
+     - 0x00000000 to 0x0001FFFF (below 2.0)
      - NLMS and LMS diverge from a step size of 2 (Merak-TIADC Estimator,
        section 10.3)
    * - ``TRIM_AMP``
-     - 0x00000 to 0x145A2 (1.2720 of full scale)
+     - 0x00000000 to 0x000145A2 (1.2720 of full scale)
      - no reference term ``u_l`` saturates at any legal ``REF_FREQ`` in
        either model (Merak-TIADC Estimator, section 10.3) ``CMD``
 reads as zero without an error, and the word at offset +C of ``STAGE`` and

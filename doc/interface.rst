@@ -364,8 +364,8 @@ The per-beat flags are listed below.
 
 Every APB transfer completes in its access phase with no wait state.
 ``PSLVERR`` is returned for an unmapped address, for a write to a read-only
-register, and for a write whose field value breaks the limit of its register
-below. Such a write changes nothing, and an unmapped read returns zero.
+register, and for a write whose merged word breaks the limit of its register
+in the table below. Such a write changes nothing, and an unmapped read returns zero.
 Byte strobes apply to every write, including ``CMD`` and ``IRQ_STATUS``.
 Each limit is checked on the whole 32-bit word after the strobes are merged
 with the register's value, so a word with any bit set above the field is
@@ -387,8 +387,9 @@ refused as well (an ``MU`` word of 0x00040000 is refused, not taken as 0).
    * - ``TRIM_AMP``
      - 0x00000000 to 0x000145A2 (1.2720 of full scale)
      - no reference term ``u_l`` saturates at any legal ``REF_FREQ`` in
-       either model (Merak-TIADC Estimator, section 10.3) ``CMD``
-reads as zero without an error, and the word at offset +C of ``STAGE`` and
+       either model (Merak-TIADC Estimator, section 10.3)
+
+``CMD`` reads as zero without an error, and the word at offset +C of ``STAGE`` and
 ``LIVE`` is unmapped. A written value holds from the cycle after the access
 phase, and a ``CMD`` bit acts as a one-cycle pulse in that cycle.
 

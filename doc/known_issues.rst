@@ -123,7 +123,7 @@ are reported without failing it. The open items are listed in the table.
      - ``.ci/run`` on a fresh clone took 32 min at ``0952f7e`` and 40 min at
        ``7fbdee1`` on two cores, and 37 min at ``de623b8`` on eight cores, each
        on a machine shared with other builds (Merak-TIADC Build and Check Flow,
-       section 10.3). The later runs on six shared cores took 27 and 23 min. The build of the top-level testbench takes most of it
+       section 9.1). The later runs on six shared cores took 27 and 23 min. The build of the top-level testbench takes most of it
        (1,226 s and 1,503 s of the two-core runs).
    * - Verilator places no coverage point on a continuous assignment
      - Coverage of the datapath is judged by the exact model comparison.
@@ -250,14 +250,14 @@ are reported without failing it. The open items are listed in the table.
        machine has. The module runs take their minimum delays from a
        register clock pin of the module (section 7.2.1), and the whole-unit
        runs need the same before ``mk_guard`` and ``mk_pbank`` go on
-       (Merak-TIADC Build and Check Flow, section 7.5.2).
+       (Merak-TIADC Build and Check Flow, section 7.5).
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit
        netlist, the glue, and each part of the stage netlist in stage 1 (the
        aGSI module, Pass 1 slots 0 to 2, the Pass 2 lane module in lane 0 and
        the own module of the stage), one part at a time (Merak-TIADC Build
-       and Check Flow, section 11.4). The stage netlist is never simulated
+       and Check Flow, section 10.4). The stage netlist is never simulated
        whole. Each run keeps the other parts of stage 1, Pass 2 lanes 1 to 15
        and stages 2 to 6 in RTL.
    * - The kept modules of the stage have run only the timing model at gate
@@ -269,14 +269,14 @@ are reported without failing it. The open items are listed in the table.
        the own module of the stage, and ``top.soak``, the one test in which
        the window-invalid term of ``mk_bweq`` reaches a beat on its own,
        matched on ``mk_farrow_est`` and ``mk_bweq`` (Merak-TIADC Build and
-       Check Flow, section 11.4). The aGSI, Pass 1 and Pass 2 modules of the
+       Check Flow, section 10.4). The aGSI, Pass 1 and Pass 2 modules of the
        stage netlist ran only ``top.smoke`` and ``top.mode_change``, in which
        the timing model is in force and ``irq`` stays low.
    * - The X-start check assumes a low first cycle for some tag valids
      - The bench holds a valid from another unit low in the first cycle
        after reset, and the run of the producing unit checks that hold only
        where the row of the valid gives ``low <N>`` (Merak-TIADC Build and
-       Check Flow, section 11.3). The tag valid bits from ``mk_ogcorr`` into
+       Check Flow, section 10.3). The tag valid bits from ``mk_ogcorr`` into
        the stage, from the stage into ``mk_bweq`` and ``mk_guard``, and from
        ``mk_bweq`` into ``mk_guard`` have no such row. ``gate.py`` finds no
        single stage instance in ``rtl/mk_top.v``, and the stage and
@@ -301,7 +301,7 @@ are reported without failing it. The open items are listed in the table.
        and the estimator state follows the reserved sample codes, so
        ``oob_data`` of ``mk_guard`` and ``fe_slot_code`` of ``mk_nlms`` are
        driven with known values although their sources are data
-       (Merak-TIADC Build and Check Flow, section 11.3). ``mk_farrow_est``
+       (Merak-TIADC Build and Check Flow, section 10.3). ``mk_farrow_est``
        takes the slot lanes and phases in every cycle, because it sees them
        qualified only one cycle later through ``gd_slot_accept``, and
        ``mk_nlms`` takes ``fe_read_lane``, a lane pipeline without reset, in

@@ -721,7 +721,7 @@ the replacements limited to the measurement window and the flag checks of
 section 1.3, on unchanged RTL. The table was first taken before the read data of the setup-phase cycle and
 the reference configuration error were added. The ``.ci/run`` of commit
 ``0952f7e`` (RTL as at ``de623b8``, two cores, Merak-TIADC Build and Check
-Flow, section 10.3) ran every test with ``irq`` compared in every cycle and
+Flow, section 9.1) ran every test with ``irq`` compared in every cycle and
 printed the same target 1 to 4 figures and the SNDR of ``converge``,
 ``bandwidth`` and ``smoke`` given above. The ``.ci/run`` of commit
 ``7fbdee1``, with the same RTL and the checks of the present tree, printed

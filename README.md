@@ -64,7 +64,7 @@ or run given beside it. The requirement column holds the customer's figure.
 The target and CI figures come from `.ci/run` on two cores at seed 1, at
 commit `0952f7e`, whose RTL is that of `de623b8`, and again at `7fbdee1`,
 whose RTL is the same and whose checks are those of the present tree
-(Merak-TIADC Build and Check Flow, section 10.3). Layout is at
+(Merak-TIADC Build and Check Flow, section 9.1). Layout is at
 1875 ps, with setup at the slow corner and hold at the fast corner after
 routing. Layout and gate-level results take one row for
 each run, or for each group of runs in the same state, and a run that has not
@@ -83,7 +83,7 @@ been made says so.
 | Code coverage | 90 % of lines and branches, the test plan's cover points | 100 % of lines and branches | `make coverage` | CI at `7fbdee1` |
 | Formal | proofs at small sizes where the block has ordering, ownership, loss or progress to show | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | CI at `7fbdee1` |
 | Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | CI at `7fbdee1` |
-| CI time | aims at half an hour | 32 min at `0952f7e` and 40 min at `7fbdee1` on two cores, above the aim (known issue), and 23 min at `ae9f49f` on six shared cores, each on a fresh clone with an empty `HOME` | `.ci/run` (`make ci`) | Build and Check Flow, section 10.3 |
+| CI time | aims at half an hour | 32 min at `0952f7e` and 40 min at `7fbdee1` on two cores, above the aim (known issue), and 23 min at `ae9f49f` on six shared cores, each on a fresh clone with an empty `HOME` | `.ci/run` (`make ci`) | Build and Check Flow, section 9.1 |
 | Synthesis, every unit and the stage, 1875 ps | full-size design synthesized and timed, failing paths fixed in the RTL | met in every unit, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 / +36.7 ps, 1 h 2 min and 6.2 GB peak | `make synth` | `aa03c9c`, Build and Check Flow, section 6.5 |
 | Synthesis, every unit of the present RTL | as above | met at both corners in every unit but `mk_axis_out`, least setup slack +2.5 ps (`mk_farrow_est`); `mk_axis_out` -1.4 ps of hold at the macro write pins with ideal clocks | `make synth-unit UNIT=<unit>` | `0952f7e`, Build and Check Flow, section 6.6 |
 | Synthesis, stage and glue of the present RTL | as above | stage 1,983,885 cells at +59.4 / +36.7 ps, glue at +1253.1 / +21.7 ps, no failing endpoint | `make synth-stage-netlist`, `make synth-stage-sta`, `make synth-stage-hold`, `make synth-glue-sta` | `0952f7e`, Build and Check Flow, section 6.6 |
@@ -101,13 +101,13 @@ been made says so.
 | Layout, `mk_nlms_loop` (1 of 3 in `mk_nlms`) | as above | met in the second attempt with its port budget from `mk_nlms`, +96.9 / +23.9 ps, 0 DRC; the first, at the unit-port budget, missed setup at 70 output ports (-261.2 ps) | `make pnr-budget RUN=mk_nlms_loop`, `make pnr-unit RUN=mk_nlms_loop` | `fdf5898`, Build and Check Flow, sections 7.2.1 and 7.4 |
 | Layout, `mk_nlms_norm` (1 of 3 in `mk_nlms`) | as above | met, +3.7 / +24.9 ps, 0 DRC | `make pnr-unit RUN=mk_nlms_norm` | `0952f7e` |
 | Layout, `mk_gsi_pass1_slot2` (Pass 1 slot 2, 2.0 % of the stage) | as above | not met in the first attempt, 0 DRC, hold +35.3 ps, setup -190.2 ps at 74 endpoints from input ports timed at the unit-port budget; the routed database meets setup with +69.0 ps against the port budget from the stage netlist, and the second attempt has not run | `make pnr-unit RUN=mk_gsi_pass1_slot2` | `d666040`, Build and Check Flow, section 7.4 |
-| Layout, `mk_guard` whole | as above | not run to the end; taken to global routing, where the unit-port input budget from the ideal clock edge left 19,530 hold buffers (89,513 cells) and -15.4 / -15.2 ps | `make pnr-unit RUN=mk_guard` (flow to `grt`) | `de2e53c`, Build and Check Flow, section 7.5.2 |
+| Layout, `mk_guard` whole | as above | not run to the end; taken to global routing, where the unit-port input budget from the ideal clock edge left 19,530 hold buffers (89,513 cells) and -15.4 / -15.2 ps | `make pnr-unit RUN=mk_guard` (flow to `grt`) | `de2e53c`, Build and Check Flow, section 7.5 |
 | Layout, `mk_pbank` whole, `mk_guard_oob`, `mk_gsi_pass1`, `mk_gsi_pass2`, `mk_gsi_agsi` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
-| Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue; `top.bandwidth` and `top.apb_read_timing` (`irq` raised and cleared) exact in every unit netlist and the glue; `top.soak` exact in `mk_farrow_est` and `mk_bweq` | `make gate` | `0952f7e` and `d666040`, Build and Check Flow, section 11.4 |
-| Gate level, stage aGSI and Pass 1 slot 0 | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, Build and Check Flow, section 11.4 |
-| Gate level, stage Pass 1 slots 1 and 2, Pass 2 lane, own module | as above | `top.smoke` and `top.mode_change` exact, each in stage 1, and `top.bandwidth` and `top.apb_read_timing` exact with the own module | `make gate GATE_UNITS=stage.<part>` | `d666040`, RTL of `0952f7e`, Build and Check Flow, section 11.4 |
-| X-start, every unit netlist, the stage's own module and the glue wiring | started from X in Icarus, every control output known after reset | passed after resets of one and four edges; a valid that `mk_top` holds low for some cycles after reset is held as long on the bench, and the producer's run checks that hold | `make gate-reset` | `0952f7e` and `d666040`, Build and Check Flow, section 11.4 |
-| X-start, single-reset removals | (no requirement) | 10 of 13 found, the 3 missed cannot reach a port | `make gate-reset-break` | `0952f7e`, Build and Check Flow, section 11.4 |
+| Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue; `top.bandwidth` and `top.apb_read_timing` (`irq` raised and cleared) exact in every unit netlist and the glue; `top.soak` exact in `mk_farrow_est` and `mk_bweq` | `make gate` | `0952f7e` and `d666040`, Build and Check Flow, section 10.4 |
+| Gate level, stage aGSI and Pass 1 slot 0 | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, Build and Check Flow, section 10.4 |
+| Gate level, stage Pass 1 slots 1 and 2, Pass 2 lane, own module | as above | `top.smoke` and `top.mode_change` exact, each in stage 1, and `top.bandwidth` and `top.apb_read_timing` exact with the own module | `make gate GATE_UNITS=stage.<part>` | `d666040`, RTL of `0952f7e`, Build and Check Flow, section 10.4 |
+| X-start, every unit netlist, the stage's own module and the glue wiring | started from X in Icarus, every control output known after reset | passed after resets of one and four edges; a valid that `mk_top` holds low for some cycles after reset is held as long on the bench, and the producer's run checks that hold | `make gate-reset` | `0952f7e` and `d666040`, Build and Check Flow, section 10.4 |
+| X-start, single-reset removals | (no requirement) | 10 of 13 found, the 3 missed cannot reach a port | `make gate-reset-break` | `0952f7e`, Build and Check Flow, section 10.4 |
 
 The 13 known failures are twelve estimator runs at Msigma 63 or with the
 bandwidth model and LMS at the step size of the method paper, which miss the
@@ -154,7 +154,7 @@ modules has no layout (Build and Check Flow, section 7).
 RTL design, and with one kept module of the stage netlist at a time in stage
 1, and compares every beat with the model.
 `make gate-reset` starts each unit netlist alone from X in Icarus and checks
-the wiring of the glue (Build and Check Flow, section 11). Both run outside
+the wiring of the glue (Build and Check Flow, section 10). Both run outside
 CI.
 
 The specification is the Merak-TIADC Interface Specification

@@ -126,9 +126,11 @@
 #define MK_TIADC_LANE_DELAY_SHIFT(k)       (2u * (uint32_t)(k))
 #define MK_TIADC_LANE_DELAY_MASK(k)        (0x3u << MK_TIADC_LANE_DELAY_SHIFT(k))
 #define MK_TIADC_MU_MASK                   0x0003FFFFu  /* unsigned Q2.16 */
+#define MK_TIADC_MU_MAX                    0x0001FFFFu  /* below 2.0 */
 #define MK_TIADC_ZETA_MASK                 0x00FFFFFFu  /* LSB 2^-30 */
 #define MK_TIADC_REF_AMP_MASK              0x00000FFFu
 #define MK_TIADC_TRIM_AMP_MASK             0x0003FFFFu  /* unsigned Q2.16 */
+#define MK_TIADC_TRIM_AMP_MAX              0x000145A2u  /* 1.2720 of full scale */
 #define MK_TIADC_COMMIT_INTERVAL_MASK      0x000FFFFFu
 #define MK_TIADC_COMMIT_INTERVAL_MIN       128u
 #define MK_TIADC_GUARD_CTRL_OVR_HOLD_MASK  0x0000000Fu

@@ -152,6 +152,14 @@ module mk_regs (
   localparam [DATA_W-1:0] GUARD_CTRL_RESET = 32'h0000_0002;
   localparam [DATA_W-1:0] LATENCY_VALUE = LAT_TOTAL;
 
+  // Write limits
+  localparam [DATA_W-1:0] MSIGMA_MIN = 32'd7;
+  localparam [DATA_W-1:0] MSIGMA_MAX = 32'd63;
+  localparam [DATA_W-1:0] MU_MAX = 32'h0001_FFFF;
+  // Every reference term u_l stays in range up to here, four LSBs short of
+  // the first saturating amplitude.
+  localparam [DATA_W-1:0] TRIM_AMP_MAX = 32'h0001_45A2;
+
   // ---------------------------------------------------------------------------
   // Ports
   // ---------------------------------------------------------------------------
@@ -585,11 +593,16 @@ module mk_regs (
   // Byte strobes merge with each register's own value rather than the read
   // select, which keeps the read multiplexer off the write paths. W1C and CMD
   // bits see zero in bytes without a strobe.
-  wire [DATA_W-1:0] write_mask;
-  wire [DATA_W-1:0] write_keep;
-  wire [DATA_W-1:0] write_data;
-  wire [DATA_W-1:0] msigma_written;
-  wire              msigma_bad;
+  wire [    DATA_W-1:0] write_mask;
+  wire [    DATA_W-1:0] write_keep;
+  wire [    DATA_W-1:0] write_data;
+  wire [    DATA_W-1:0] msigma_written;
+  wire [      MU_W-1:0] mu_written;
+  wire [TRIM_AMP_W-1:0] trim_amp_written;
+  wire                  msigma_bad;
+  wire                  mu_bad;
+  wire                  trim_amp_bad;
+  wire                  limit_bad;
 
   assign write_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
@@ -598,13 +611,23 @@ module mk_regs (
   assign write_data = s_apb_pwdata & write_mask;
   assign msigma_written = ({{(DATA_W - FIELD6_W) {1'b0}}, msigma_reg} & write_keep) | write_data;
   assign msigma_bad = (word == REG_MSIGMA[ADDR_W-1:2]) &&
-                      !(msigma_written[0] && msigma_written >= 32'd7 && msigma_written <= 32'd63);
+                      !(msigma_written[0] && msigma_written >= MSIGMA_MIN &&
+                        msigma_written <= MSIGMA_MAX);
+
+  // The bits above the MU and TRIM_AMP fields take no part in their checks
+  assign mu_written = (mu_reg & write_keep[MU_W-1:0]) | write_data[MU_W-1:0];
+  assign mu_bad = (word == REG_MU[ADDR_W-1:2]) && (mu_written > MU_MAX[MU_W-1:0]);
+  assign trim_amp_written = (trim_amp_reg & write_keep[TRIM_AMP_W-1:0]) |
+                            write_data[TRIM_AMP_W-1:0];
+  assign trim_amp_bad = (word == REG_TRIM_AMP[ADDR_W-1:2]) &&
+                        (trim_amp_written > TRIM_AMP_MAX[TRIM_AMP_W-1:0]);
+  assign limit_bad = msigma_bad || mu_bad || trim_amp_bad;
 
   wire error;
   wire decode_error;
   wire write_enable;
 
-  assign decode_error = !mapped || (s_apb_pwrite && (read_only || msigma_bad));
+  assign decode_error = !mapped || (s_apb_pwrite && (read_only || limit_bad));
   assign error        = access && decode_error;
   assign write_enable = write_access && !error;
 

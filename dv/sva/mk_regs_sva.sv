@@ -8,6 +8,9 @@ module mk_regs_sva (
     input logic        s_apb_psel,
     input logic        s_apb_penable,
     input logic        s_apb_pwrite,
+    input logic [11:0] s_apb_paddr,
+    input logic [31:0] s_apb_pwdata,
+    input logic [ 3:0] s_apb_pstrb,
     input logic        s_apb_pready,
     input logic        s_apb_pslverr,
     input logic [31:0] s_apb_prdata,
@@ -19,8 +22,16 @@ module mk_regs_sva (
     input logic        inc_acquire,
     input logic        ref_error,
     input logic        ref_error_reg,
-    input logic [ 8:0] irq_status_reg
+    input logic [ 8:0] irq_status_reg,
+    input logic [17:0] mu_reg,
+    input logic [17:0] trim_amp_reg
 );
+
+  `include "mk_defs.vh"
+
+  // Largest legal field values
+  localparam logic [17:0] MU_LIMIT = 18'h1_FFFF;
+  localparam logic [17:0] TRIM_AMP_LIMIT = 18'h1_45A2;
 
   logic access;
   assign access = s_apb_psel && s_apb_penable;
@@ -76,6 +87,52 @@ module mk_regs_sva (
       irq_status_reg[8]
   ) |-> $past(
       ref_error && !ref_error_reg
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Register write limits
+  // ---------------------------------------------------------------------------
+  logic [31:0] strobe_mask;
+  logic [17:0] mu_merged;
+  logic [17:0] trim_amp_merged;
+  logic        mu_write;
+  logic        trim_amp_write;
+
+  assign strobe_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+  assign mu_merged = (mu_reg & ~strobe_mask[17:0]) | (s_apb_pwdata[17:0] & strobe_mask[17:0]);
+  assign trim_amp_merged = (trim_amp_reg & ~strobe_mask[17:0]) |
+                           (s_apb_pwdata[17:0] & strobe_mask[17:0]);
+  assign mu_write = access && s_apb_pwrite && (s_apb_paddr[11:2] == REG_MU[11:2]);
+  assign trim_amp_write = access && s_apb_pwrite && (s_apb_paddr[11:2] == REG_TRIM_AMP[11:2]);
+
+  // A write beyond the limit is refused and changes nothing
+  a_mu_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) mu_write && (mu_merged > MU_LIMIT) |->
+      s_apb_pslverr ##1 $stable(
+      mu_reg
+  ));
+
+  a_trim_amp_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trim_amp_write && (trim_amp_merged > TRIM_AMP_LIMIT) |->
+      s_apb_pslverr ##1 $stable(
+      trim_amp_reg
+  ));
+
+  // A write within the limit is taken as merged
+  a_mu_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) mu_write && (mu_merged <= MU_LIMIT) |->
+      !s_apb_pslverr ##1 mu_reg == $past(
+      mu_merged
+  ));
+
+  a_trim_amp_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trim_amp_write && (trim_amp_merged <= TRIM_AMP_LIMIT) |->
+      !s_apb_pslverr ##1 trim_amp_reg == $past(
+      trim_amp_merged
   ));
 
   // Quiet ports in reset

@@ -208,6 +208,23 @@ module tb_mk_regs;
     end
   endfunction
 
+  // Largest legal MU and TRIM_AMP fields, Interface Specification, section 6.1
+  localparam logic [11:0] OFFSET_MU = 12'h014;
+  localparam logic [11:0] OFFSET_TRIM_AMP = 12'h028;
+  localparam logic [31:0] MU_LIMIT = 32'h0001_FFFF;
+  localparam logic [31:0] TRIM_AMP_LIMIT = 32'h0001_45A2;
+  localparam logic [31:0] ABOVE_FIELD = 32'hFFFC_0000;
+
+  function automatic bit is_limited(logic [11:0] offset);
+    return offset == OFFSET_MU || offset == OFFSET_TRIM_AMP;
+  endfunction
+
+  // A random word whose field is legal, with random bits above the field
+  function automatic logic [31:0] legal_word(logic [11:0] offset);
+    logic [31:0] limit = (offset == OFFSET_MU) ? MU_LIMIT : TRIM_AMP_LIMIT;
+    return ($urandom & ABOVE_FIELD) | ($urandom % (limit + 1));
+  endfunction
+
   function automatic bit is_mapped(logic [11:0] offset);
     foreach (map[i]) if (map[i].offset == {offset[11:2], 2'b00}) return 1;
     if (offset >= 12'h300 && offset < 12'h600) return 1;
@@ -330,10 +347,15 @@ module tb_mk_regs;
       case (map[i].access)
         RW: begin
           if (map[i].offset == 12'h008) continue;
-          write32(map[i].offset, 32'hFFFFFFFF);
-          if (map[i].offset >= 12'h100 && map[i].offset < 12'h200)
-            read32(map[i].offset, 32'hFFFFFFFF);
-          else read32(map[i].offset, map[i].mask);
+          if (is_limited(map[i].offset)) begin
+            write32(map[i].offset, 32'hFFFFFFFF, 1'b1);
+            read32(map[i].offset, map[i].reset);
+          end else begin
+            write32(map[i].offset, 32'hFFFFFFFF);
+            if (map[i].offset >= 12'h100 && map[i].offset < 12'h200)
+              read32(map[i].offset, 32'hFFFFFFFF);
+            else read32(map[i].offset, map[i].mask);
+          end
           write32(map[i].offset, 32'h0);
           read32(map[i].offset, 32'h0);
           write32(map[i].offset, map[i].reset);
@@ -357,6 +379,7 @@ module tb_mk_regs;
     foreach (map[i]) begin
       if (map[i].access != RW) continue;
       if (map[i].offset == 12'h008) value[i] = 32'd41;
+      else if (is_limited(map[i].offset)) value[i] = legal_word(map[i].offset);
       else value[i] = $urandom;
       write32(map[i].offset, value[i]);
     end
@@ -417,6 +440,87 @@ module tb_mk_regs;
     write32(12'h008, 32'h00000000, 0, 4'b1110);
     write32(12'h008, 32'h00000100, 1, 4'b0010);
     read32(12'h008, 32'h7);
+  endtask
+
+  // MU and TRIM_AMP: a field beyond the limit is refused and changes nothing
+  task automatic test_write_limits();
+    // MU at the limit and one LSB beyond
+    write32(OFFSET_MU, MU_LIMIT);
+    read32(OFFSET_MU, MU_LIMIT);
+    expect_eq("cfg_mu at the limit", 32'(cfg_mu), MU_LIMIT);
+    write32(OFFSET_MU, 32'h0001_0000);
+    write32(OFFSET_MU, MU_LIMIT + 1, 1'b1);
+    read32(OFFSET_MU, 32'h0001_0000);
+    expect_eq("cfg_mu after a refused write", 32'(cfg_mu), 32'h0001_0000);
+    write32(OFFSET_MU, 32'h0003_FFFF, 1'b1);
+    write32(OFFSET_MU, 32'hFFFF_FFFF, 1'b1);
+    read32(OFFSET_MU, 32'h0001_0000);
+
+    // Bits above the MU field are ignored
+    write32(OFFSET_MU, ABOVE_FIELD | MU_LIMIT);
+    read32(OFFSET_MU, MU_LIMIT);
+    write32(OFFSET_MU, ABOVE_FIELD | 32'h0000_1234);
+    read32(OFFSET_MU, 32'h0000_1234);
+    write32(OFFSET_MU, 32'hFF00_0000, 0, 4'b1000);
+    read32(OFFSET_MU, 32'h0000_1234);
+
+    // MU strobes merge before the check: the field's top byte crosses the
+    // limit, and a set bit 17 in a byte without strobe is ignored
+    write32(OFFSET_MU, 32'h0002_0000, 1'b1, 4'b0100);
+    read32(OFFSET_MU, 32'h0000_1234);
+    write32(OFFSET_MU, 32'h0001_0000, 0, 4'b0100);
+    read32(OFFSET_MU, 32'h0001_1234);
+    write32(OFFSET_MU, 32'h0003_0000, 1'b1, 4'b0100);
+    read32(OFFSET_MU, 32'h0001_1234);
+    write32(OFFSET_MU, 32'h0002_56AB, 0, 4'b0011);
+    read32(OFFSET_MU, 32'h0001_56AB);
+    write32(OFFSET_MU, 32'h0000_0000, 0, 4'b0000);
+    read32(OFFSET_MU, 32'h0001_56AB);
+
+    // TRIM_AMP at the limit and one LSB beyond
+    write32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT);
+    read32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT);
+    expect_eq("cfg_trim_amp at the limit", 32'(cfg_trim_amp), TRIM_AMP_LIMIT);
+    write32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT + 1, 1'b1);
+    read32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT);
+    expect_eq("cfg_trim_amp after a refused write", 32'(cfg_trim_amp), TRIM_AMP_LIMIT);
+    write32(OFFSET_TRIM_AMP, 32'h0002_0000, 1'b1);
+    write32(OFFSET_TRIM_AMP, 32'h0003_FFFF, 1'b1);
+    write32(OFFSET_TRIM_AMP, 32'hFFFF_FFFF, 1'b1);
+    read32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT);
+
+    // Bits above the TRIM_AMP field are ignored
+    write32(OFFSET_TRIM_AMP, 32'h0000_8000);
+    write32(OFFSET_TRIM_AMP, ABOVE_FIELD | (TRIM_AMP_LIMIT + 1), 1'b1);
+    read32(OFFSET_TRIM_AMP, 32'h0000_8000);
+    write32(OFFSET_TRIM_AMP, ABOVE_FIELD | TRIM_AMP_LIMIT);
+    read32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT);
+
+    // TRIM_AMP strobes merge before the check, in each byte of the field
+    write32(OFFSET_TRIM_AMP, 32'h0000_45A3);
+    write32(OFFSET_TRIM_AMP, 32'h0001_0000, 1'b1, 4'b0100);
+    read32(OFFSET_TRIM_AMP, 32'h0000_45A3);
+    write32(OFFSET_TRIM_AMP, 32'h0000_00A2, 0, 4'b0001);
+    write32(OFFSET_TRIM_AMP, 32'hFF01_0000, 0, 4'b0100);
+    read32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT);
+    write32(OFFSET_TRIM_AMP, 32'h0000_00A3, 1'b1, 4'b0001);
+    write32(OFFSET_TRIM_AMP, 32'h0000_4600, 1'b1, 4'b0010);
+    read32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT);
+    write32(OFFSET_TRIM_AMP, 32'h0000_4400, 0, 4'b0010);
+    write32(OFFSET_TRIM_AMP, 32'h0000_00FF, 0, 4'b0001);
+    read32(OFFSET_TRIM_AMP, 32'h0001_44FF);
+
+    // A refused write leaves the other registers alone
+    write32(12'h010, 32'h1357_9BDF);
+    write32(OFFSET_MU, 32'h0002_0000, 1'b1);
+    write32(OFFSET_TRIM_AMP, 32'h0002_0000, 1'b1);
+    read32(12'h010, 32'h1357_9BDF);
+    read32(OFFSET_MU, 32'h0001_56AB);
+    read32(OFFSET_TRIM_AMP, 32'h0001_44FF);
+    write32(12'h010, 32'h0);
+
+    write32(OFFSET_MU, 32'h0001_0000);
+    write32(OFFSET_TRIM_AMP, 32'h0000_8000);
   endtask
 
   // A written value holds from the cycle after the access phase
@@ -962,6 +1066,7 @@ module tb_mk_regs;
     test_unmapped();
     test_strobes();
     test_msigma();
+    test_write_limits();
     test_write_timing();
     test_commands();
     test_irq();

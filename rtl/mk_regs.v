@@ -593,16 +593,16 @@ module mk_regs (
   // Byte strobes merge with each register's own value rather than the read
   // select, which keeps the read multiplexer off the write paths. W1C and CMD
   // bits see zero in bytes without a strobe.
-  wire [    DATA_W-1:0] write_mask;
-  wire [    DATA_W-1:0] write_keep;
-  wire [    DATA_W-1:0] write_data;
-  wire [    DATA_W-1:0] msigma_written;
-  wire [      MU_W-1:0] mu_written;
-  wire [TRIM_AMP_W-1:0] trim_amp_written;
-  wire                  msigma_bad;
-  wire                  mu_bad;
-  wire                  trim_amp_bad;
-  wire                  limit_bad;
+  wire [DATA_W-1:0] write_mask;
+  wire [DATA_W-1:0] write_keep;
+  wire [DATA_W-1:0] write_data;
+  wire [DATA_W-1:0] msigma_written;
+  wire [DATA_W-1:0] mu_written;
+  wire [DATA_W-1:0] trim_amp_written;
+  wire              msigma_bad;
+  wire              mu_bad;
+  wire              trim_amp_bad;
+  wire              limit_bad;
 
   assign write_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
@@ -614,13 +614,11 @@ module mk_regs (
                       !(msigma_written[0] && msigma_written >= MSIGMA_MIN &&
                         msigma_written <= MSIGMA_MAX);
 
-  // The bits above the MU and TRIM_AMP fields take no part in their checks
-  assign mu_written = (mu_reg & write_keep[MU_W-1:0]) | write_data[MU_W-1:0];
-  assign mu_bad = (word == REG_MU[ADDR_W-1:2]) && (mu_written > MU_MAX[MU_W-1:0]);
-  assign trim_amp_written = (trim_amp_reg & write_keep[TRIM_AMP_W-1:0]) |
-                            write_data[TRIM_AMP_W-1:0];
-  assign trim_amp_bad = (word == REG_TRIM_AMP[ADDR_W-1:2]) &&
-                        (trim_amp_written > TRIM_AMP_MAX[TRIM_AMP_W-1:0]);
+  assign mu_written = ({{(DATA_W - MU_W) {1'b0}}, mu_reg} & write_keep) | write_data;
+  assign mu_bad = (word == REG_MU[ADDR_W-1:2]) && (mu_written > MU_MAX);
+  assign trim_amp_written = ({{(DATA_W - TRIM_AMP_W) {1'b0}}, trim_amp_reg} & write_keep) |
+                            write_data;
+  assign trim_amp_bad = (word == REG_TRIM_AMP[ADDR_W-1:2]) && (trim_amp_written > TRIM_AMP_MAX);
   assign limit_bad = msigma_bad || mu_bad || trim_amp_bad;
 
   wire error;

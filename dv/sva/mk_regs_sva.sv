@@ -29,9 +29,9 @@ module mk_regs_sva (
 
   `include "mk_defs.vh"
 
-  // Largest legal field values
-  localparam logic [17:0] MU_LIMIT = 18'h1_FFFF;
-  localparam logic [17:0] TRIM_AMP_LIMIT = 18'h1_45A2;
+  // Largest legal merged words
+  localparam logic [31:0] MU_LIMIT = 32'h0001_FFFF;
+  localparam logic [31:0] TRIM_AMP_LIMIT = 32'h0001_45A2;
 
   logic access;
   assign access = s_apb_psel && s_apb_penable;
@@ -93,17 +93,16 @@ module mk_regs_sva (
   // Register write limits
   // ---------------------------------------------------------------------------
   logic [31:0] strobe_mask;
-  logic [17:0] mu_merged;
-  logic [17:0] trim_amp_merged;
+  logic [31:0] mu_merged;
+  logic [31:0] trim_amp_merged;
   logic        mu_write;
   logic        trim_amp_write;
 
   assign strobe_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
   };
-  assign mu_merged = (mu_reg & ~strobe_mask[17:0]) | (s_apb_pwdata[17:0] & strobe_mask[17:0]);
-  assign trim_amp_merged = (trim_amp_reg & ~strobe_mask[17:0]) |
-                           (s_apb_pwdata[17:0] & strobe_mask[17:0]);
+  assign mu_merged = ({14'd0, mu_reg} & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
+  assign trim_amp_merged = ({14'd0, trim_amp_reg} & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
   assign mu_write = access && s_apb_pwrite && (s_apb_paddr[11:2] == REG_MU[11:2]);
   assign trim_amp_write = access && s_apb_pwrite && (s_apb_paddr[11:2] == REG_TRIM_AMP[11:2]);
 
@@ -125,14 +124,14 @@ module mk_regs_sva (
   a_mu_taken :
   assert property (@(posedge clk) disable iff (!rst_n) mu_write && (mu_merged <= MU_LIMIT) |->
       !s_apb_pslverr ##1 mu_reg == $past(
-      mu_merged
+      mu_merged[17:0]
   ));
 
   a_trim_amp_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       trim_amp_write && (trim_amp_merged <= TRIM_AMP_LIMIT) |->
       !s_apb_pslverr ##1 trim_amp_reg == $past(
-      trim_amp_merged
+      trim_amp_merged[17:0]
   ));
 
   // Quiet ports in reset

@@ -208,7 +208,7 @@ module tb_mk_regs;
     end
   endfunction
 
-  // Largest legal MU and TRIM_AMP fields, Interface Specification, section 6.1
+  // Largest legal MU and TRIM_AMP words, Interface Specification, section 6.1
   localparam logic [11:0] OFFSET_MU = 12'h014;
   localparam logic [11:0] OFFSET_TRIM_AMP = 12'h028;
   localparam logic [31:0] MU_LIMIT = 32'h0001_FFFF;
@@ -219,10 +219,10 @@ module tb_mk_regs;
     return offset == OFFSET_MU || offset == OFFSET_TRIM_AMP;
   endfunction
 
-  // A random word whose field is legal, with random bits above the field
+  // A random legal word, nothing set above the field
   function automatic logic [31:0] legal_word(logic [11:0] offset);
     logic [31:0] limit = (offset == OFFSET_MU) ? MU_LIMIT : TRIM_AMP_LIMIT;
-    return ($urandom & ABOVE_FIELD) | ($urandom % (limit + 1));
+    return $urandom % (limit + 1);
   endfunction
 
   function automatic bit is_mapped(logic [11:0] offset);
@@ -442,7 +442,7 @@ module tb_mk_regs;
     read32(12'h008, 32'h7);
   endtask
 
-  // MU and TRIM_AMP: a field beyond the limit is refused and changes nothing
+  // MU and TRIM_AMP: a merged word beyond the limit is refused and changes nothing
   task automatic test_write_limits();
     // MU at the limit and one LSB beyond
     write32(OFFSET_MU, MU_LIMIT);
@@ -456,13 +456,17 @@ module tb_mk_regs;
     write32(OFFSET_MU, 32'hFFFF_FFFF, 1'b1);
     read32(OFFSET_MU, 32'h0001_0000);
 
-    // Bits above the MU field are ignored
-    write32(OFFSET_MU, ABOVE_FIELD | MU_LIMIT);
-    read32(OFFSET_MU, MU_LIMIT);
-    write32(OFFSET_MU, ABOVE_FIELD | 32'h0000_1234);
+    // A bit above the MU field makes the word illegal, so 4.0 is not taken as 0
+    write32(OFFSET_MU, 32'h0000_1234);
+    write32(OFFSET_MU, ABOVE_FIELD | MU_LIMIT, 1'b1);
+    write32(OFFSET_MU, 32'h0004_0000, 1'b1);
+    write32(OFFSET_MU, 32'h8000_0000, 1'b1);
     read32(OFFSET_MU, 32'h0000_1234);
-    write32(OFFSET_MU, 32'hFF00_0000, 0, 4'b1000);
+    write32(OFFSET_MU, 32'hFF00_0000, 1'b1, 4'b1000);
     read32(OFFSET_MU, 32'h0000_1234);
+    write32(OFFSET_MU, 32'hFF00_0000, 0, 4'b0111);
+    read32(OFFSET_MU, 32'h0000_0000);
+    write32(OFFSET_MU, 32'h0000_1234);
 
     // MU strobes merge before the check: the field's top byte crosses the
     // limit, and a set bit 17 in a byte without strobe is ignored
@@ -489,11 +493,13 @@ module tb_mk_regs;
     write32(OFFSET_TRIM_AMP, 32'hFFFF_FFFF, 1'b1);
     read32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT);
 
-    // Bits above the TRIM_AMP field are ignored
+    // A bit above the TRIM_AMP field makes the word illegal
     write32(OFFSET_TRIM_AMP, 32'h0000_8000);
     write32(OFFSET_TRIM_AMP, ABOVE_FIELD | (TRIM_AMP_LIMIT + 1), 1'b1);
+    write32(OFFSET_TRIM_AMP, ABOVE_FIELD | 32'h0000_0001, 1'b1);
+    write32(OFFSET_TRIM_AMP, 32'h0100_0000, 1'b1, 4'b1000);
     read32(OFFSET_TRIM_AMP, 32'h0000_8000);
-    write32(OFFSET_TRIM_AMP, ABOVE_FIELD | TRIM_AMP_LIMIT);
+    write32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT);
     read32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT);
 
     // TRIM_AMP strobes merge before the check, in each byte of the field
@@ -501,7 +507,7 @@ module tb_mk_regs;
     write32(OFFSET_TRIM_AMP, 32'h0001_0000, 1'b1, 4'b0100);
     read32(OFFSET_TRIM_AMP, 32'h0000_45A3);
     write32(OFFSET_TRIM_AMP, 32'h0000_00A2, 0, 4'b0001);
-    write32(OFFSET_TRIM_AMP, 32'hFF01_0000, 0, 4'b0100);
+    write32(OFFSET_TRIM_AMP, 32'h0001_0000, 0, 4'b0100);
     read32(OFFSET_TRIM_AMP, TRIM_AMP_LIMIT);
     write32(OFFSET_TRIM_AMP, 32'h0000_00A3, 1'b1, 4'b0001);
     write32(OFFSET_TRIM_AMP, 32'h0000_4600, 1'b1, 4'b0010);

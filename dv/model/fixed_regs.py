@@ -71,6 +71,17 @@ RW_REGISTERS = {
     REG_REJECT_RESTART:  (0x00000000, 0xFFFFFFFF),
 }
 
+# Write limits on the field value, which is the stored bits of the register
+MSIGMA_MIN = 7
+MSIGMA_MAX = 63
+MU_MAX = 0x1FFFF
+TRIM_AMP_MAX = 0x145A2
+WRITE_LIMITS = {
+    REG_MSIGMA:   lambda value: value % 2 == 1 and MSIGMA_MIN <= value <= MSIGMA_MAX,
+    REG_MU:       lambda value: value <= MU_MAX,
+    REG_TRIM_AMP: lambda value: value <= TRIM_AMP_MAX,
+}
+
 # Counters in register order, named by their increment
 COUNTERS = {
     0x080: "rej_ovr",
@@ -163,6 +174,13 @@ def strobe_mask(strobe):
         if (strobe >> byte) & 1:
             mask |= 0xFF << (8 * byte)
     return mask
+
+
+def legal_write(addr, merged):
+    """Limit of a register on the merged word, with the bits above the field ignored."""
+    if addr not in WRITE_LIMITS:
+        return True
+    return WRITE_LIMITS[addr](merged & RW_REGISTERS[addr][1])
 
 
 def region_field(addr, base):
@@ -272,7 +290,7 @@ class RegisterFile:
         if addr not in RW_REGISTERS:
             return 1, 0
         merged = (self.values[addr] & ~mask) | (wdata & mask)
-        if addr == REG_MSIGMA and (merged % 2 == 0 or not 7 <= merged <= 63):
+        if not legal_write(addr, merged):
             return 1, 0
         self.values[addr] = merged & RW_REGISTERS[addr][1]
         return 0, 0

@@ -289,7 +289,7 @@ def rollback_settings():
 
 def test_divergence_rolls_back_to_last_good_bank():
     alpha, beta, phi = paper()
-    writes = {1800: (REG_COMMIT_INTERVAL, 0xFFFFF), 2800: (REG_MU, 0x22000)}
+    writes = {1800: (REG_COMMIT_INTERVAL, 0xFFFFF), 2800: (REG_MU, 0x1FFFF)}
     probes = {2699: REG_STATUS}
     probes.update({2700 + i: 0x300 + 16 * (i // 3) + 4 * (i % 3) for i in range(48)})
     probes.update({2750 + i: 0x400 + 16 * (i // 3) + 4 * (i % 3) for i in range(48)})

@@ -7,14 +7,18 @@ from fractions import Fraction
 import numpy as np
 import pytest
 
+from dv.model import fixed_regs as fr
 from dv.model.fixed_front import reference_error
 from dv.model.fixed_stimulus import Timeline
 from dv.model.replay import replay
 
 REG_CTRL = 0x004
+REG_MSIGMA = 0x008
 REG_LEAD = 0x00C
+REG_MU = 0x014
 REG_REF_FREQ = 0x01C
 REG_REF_AMP = 0x020
+REG_TRIM_AMP = 0x028
 REG_CMD = 0x030
 REG_STATUS = 0x034
 REG_IRQ_STATUS = 0x040
@@ -36,12 +40,18 @@ TUSER_REJECT = 1 << 34
 LEGAL = 0x34000000
 NEAR_NYQUIST = 0x7D000000
 
+# Largest legal field values, Interface Specification, section 6.1
+MU_LIMIT = 0x1FFFF
+TRIM_AMP_LIMIT = 0x145A2
+
 
 class Records:
     """Expected records of a timeline, by kind and testbench cycle."""
 
     def __init__(self, timeline):
         self.reads = {}
+        self.read_errors = {}
+        self.write_errors = {}
         self.irq = {}
         self.strobes = {}
         self.beats = []
@@ -50,6 +60,9 @@ class Records:
             cycle = int(fields[1], 16)
             if fields[0] == "Q":
                 self.reads[cycle] = int(fields[3], 16)
+                self.read_errors[cycle] = int(fields[4], 16)
+            elif fields[0] == "E":
+                self.write_errors[cycle] = int(fields[3], 16)
             elif fields[0] == "I":
                 self.strobes[cycle] = int(fields[2], 16)
                 self.irq[cycle] = int(fields[4], 16)
@@ -142,6 +155,106 @@ def test_irq_recorded_every_cycle():
     records = Records(run({10: ("W", REG_IRQ_ENABLE, IRQ_REF_ERROR)}, 40))
     assert sorted(records.irq) == list(range(2, 40))
     assert not any(records.irq.values())
+
+
+# -----------------------------------------------------------------------------
+# Write limits
+# -----------------------------------------------------------------------------
+# Register, value held, written word, strobes, PSLVERR and the value held after
+LIMIT_CASES = [
+    # MU at the limit and one LSB beyond
+    (REG_MU, 0x10000, MU_LIMIT, 0xF, 0, MU_LIMIT),
+    (REG_MU, 0x10000, MU_LIMIT + 1, 0xF, 1, 0x10000),
+    (REG_MU, 0x10000, 0x3FFFF, 0xF, 1, 0x10000),
+    (REG_MU, 0x10000, 0x22000, 0xF, 1, 0x10000),
+    (REG_MU, 0x10000, 0x00000, 0xF, 0, 0x00000),
+    # MU bits above the field
+    (REG_MU, 0x10000, 0xFFFC0000 | MU_LIMIT, 0xF, 0, MU_LIMIT),
+    (REG_MU, 0x10000, 0xFFFC0000 | (MU_LIMIT + 1), 0xF, 1, 0x10000),
+    (REG_MU, 0x10000, 0x00FD0000, 0x4, 0, 0x10000),
+    # MU strobes merged with the value held
+    (REG_MU, 0x0FFFF, 0x00010000, 0x4, 0, MU_LIMIT),
+    (REG_MU, MU_LIMIT, 0x00020000, 0x4, 1, MU_LIMIT),
+    (REG_MU, 0x10000, 0x00020000, 0x3, 0, 0x10000),
+    (REG_MU, MU_LIMIT, 0x00000000, 0x4, 0, 0x0FFFF),
+    (REG_MU, MU_LIMIT, 0xFFFFFFFF, 0x0, 0, MU_LIMIT),
+    # TRIM_AMP at the limit and one LSB beyond
+    (REG_TRIM_AMP, 0x08000, TRIM_AMP_LIMIT, 0xF, 0, TRIM_AMP_LIMIT),
+    (REG_TRIM_AMP, 0x08000, TRIM_AMP_LIMIT + 1, 0xF, 1, 0x08000),
+    (REG_TRIM_AMP, 0x08000, 0x145A6, 0xF, 1, 0x08000),
+    (REG_TRIM_AMP, 0x08000, 0x3FFFF, 0xF, 1, 0x08000),
+    # TRIM_AMP bits above the field
+    (REG_TRIM_AMP, 0x08000, 0xFFFC0000 | TRIM_AMP_LIMIT, 0xF, 0, TRIM_AMP_LIMIT),
+    (REG_TRIM_AMP, 0x08000, 0xFFFC0000 | (TRIM_AMP_LIMIT + 1), 0xF, 1, 0x08000),
+    # TRIM_AMP strobes merged with the value held
+    (REG_TRIM_AMP, TRIM_AMP_LIMIT, 0x000000A3, 0x1, 1, TRIM_AMP_LIMIT),
+    (REG_TRIM_AMP, TRIM_AMP_LIMIT, 0x000000A1, 0x1, 0, 0x145A1),
+    (REG_TRIM_AMP, TRIM_AMP_LIMIT, 0x00004600, 0x2, 1, TRIM_AMP_LIMIT),
+    (REG_TRIM_AMP, 0x045A2, 0x00010000, 0x4, 0, TRIM_AMP_LIMIT),
+    (REG_TRIM_AMP, 0x045A3, 0x00010000, 0x4, 1, 0x045A3),
+    (REG_TRIM_AMP, 0x045A2, 0x00FD0000, 0x4, 0, TRIM_AMP_LIMIT),
+    (REG_TRIM_AMP, 0x045A2, 0x00020000, 0x4, 1, 0x045A2),
+    (REG_TRIM_AMP, TRIM_AMP_LIMIT, 0xFF000000, 0x8, 0, TRIM_AMP_LIMIT),
+    # MSIGMA bits above the field
+    (REG_MSIGMA, 0x07, 0xFFFFFFC9, 0xF, 0, 0x09),
+    (REG_MSIGMA, 0x07, 0x00000B00, 0x2, 0, 0x07),
+    (REG_MSIGMA, 0x07, 0xFFFFFFC8, 0xF, 1, 0x07),
+    (REG_MSIGMA, 0x07, 0x00000041, 0xF, 1, 0x07),
+]
+
+
+@pytest.mark.parametrize("addr,held,word,strobe,error,after", LIMIT_CASES)
+def test_write_limit(addr, held, word, strobe, error, after):
+    regs = fr.RegisterFile()
+    assert regs.write(addr, held, 0xF) == (0, 0)
+    assert regs.write(addr, word, strobe) == (error, 0)
+    assert regs.read(addr, None) == (after, 0)
+    assert regs.config()[{REG_MU: "mu", REG_TRIM_AMP: "trim_amp",
+                          REG_MSIGMA: "msigma"}[addr]] == after
+
+
+def independent_limit(addr, field):
+    """The limits of the specification's table, from the field value alone."""
+    if addr == REG_MU:
+        return field < 0x20000
+    if addr == REG_TRIM_AMP:
+        return field <= 0x145A2
+    return field % 2 == 1 and 7 <= field <= 63
+
+
+@pytest.mark.parametrize("addr,width", [(REG_MU, 18), (REG_TRIM_AMP, 18), (REG_MSIGMA, 6)])
+def test_write_limits_at_random_words(addr, width):
+    rng = np.random.default_rng(11)
+    regs = fr.RegisterFile()
+    held = regs.read(addr, None)[0]
+    for word, strobe in zip(rng.integers(0, 1 << 32, 4000, dtype=np.uint64).tolist(),
+                            rng.integers(0, 16, 4000).tolist()):
+        mask = fr.strobe_mask(strobe)
+        field = ((held & ~mask) | (word & mask)) & ((1 << width) - 1)
+        legal = independent_limit(addr, field)
+        assert regs.write(addr, word, strobe) == (int(not legal), 0)
+        held = field if legal else held
+        assert regs.read(addr, None) == (held, 0)
+
+
+def test_refused_writes_through_the_timeline():
+    # PSLVERR of each write and the value read right after it, as check.py
+    # compares them
+    writes = [(REG_MU, MU_LIMIT, 0xF), (REG_MU, MU_LIMIT + 1, 0xF),
+              (REG_MU, 0x00020000, 0x4), (REG_MU, 0xFFFDFFFF, 0xF),
+              (REG_TRIM_AMP, TRIM_AMP_LIMIT, 0xF), (REG_TRIM_AMP, TRIM_AMP_LIMIT + 1, 0xF),
+              (REG_TRIM_AMP, 0x000000A3, 0x1), (REG_TRIM_AMP, 0x3FFFF, 0xF)]
+    expected = [(0, MU_LIMIT), (1, MU_LIMIT), (1, MU_LIMIT), (0, MU_LIMIT),
+                (0, TRIM_AMP_LIMIT), (1, TRIM_AMP_LIMIT), (1, TRIM_AMP_LIMIT),
+                (1, TRIM_AMP_LIMIT)]
+    script = {}
+    for index, (addr, word, strobe) in enumerate(writes):
+        script[10 + 4 * index] = ("W", addr, word, strobe)
+        script[12 + 4 * index] = ("Q", addr)
+    records = Records(run(script, 60))
+    for index, (error, value) in enumerate(expected):
+        assert records.write_errors[10 + 4 * index] == error, writes[index]
+        assert (records.reads[12 + 4 * index], records.read_errors[12 + 4 * index]) == (value, 0)
 
 
 # -----------------------------------------------------------------------------

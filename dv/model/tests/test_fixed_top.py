@@ -750,7 +750,8 @@ def test_timer_and_model_change_commits():
 
 def test_byte_strobes_on_cmd_irq_and_msigma():
     # TREADY low in cycle 200 leaves two beats held. CMD.DISCARD without its
-    # byte strobe does nothing, with it discards one beat.
+    # byte strobe does nothing, with it discards one beat. The MSIGMA limit
+    # takes the merged word with the bits above the 6-bit field ignored.
     script = {250: ("W", REG_CMD, 1 << 1, 0x2), 254: ("Q", REG_CNT_OVERFLOW),
               256: ("W", REG_CMD, 1 << 1, 0x1), 260: ("Q", REG_CNT_OVERFLOW),
               262: ("Q", REG_IRQ_STATUS), 264: ("W", REG_IRQ_STATUS, 1, 0x0),
@@ -758,7 +759,8 @@ def test_byte_strobes_on_cmd_irq_and_msigma():
               270: ("Q", REG_IRQ_STATUS), 272: ("W", REG_MSIGMA, 0x00000B00, 0x2),
               274: ("Q", REG_MSIGMA), 276: ("W", REG_MSIGMA, 0xFFFFFF0B, 0x1),
               278: ("Q", REG_MSIGMA), 280: ("Q", REG_CMD), 282: ("Q", 0x20C),
-              284: ("W", 0x10C, 1, 0xF), 286: ("Q", 0x10C)}
+              284: ("W", 0x10C, 1, 0xF), 286: ("Q", 0x10C),
+              288: ("W", REG_MSIGMA, 0xFFFFFF0C, 0x1), 290: ("Q", REG_MSIGMA)}
     timeline = Timeline()
     for cycle in range(300):
         access = script.get(cycle)
@@ -770,9 +772,10 @@ def test_byte_strobes_on_cmd_irq_and_msigma():
     observed = Observed(timeline)
     reads = {cycle: observed.reads[cycle] for cycle in script if script[cycle][0] == "Q"}
     assert reads == {254: (0, 0), 260: (1, 0), 262: (1, 0), 266: (1, 0), 270: (0, 0),
-                     274: (7, 0), 278: (0x0B, 0), 280: (0, 0), 282: (0, 1), 286: (0, 1)}
+                     274: (7, 0), 278: (0x0B, 0), 280: (0, 0), 282: (0, 1), 286: (0, 1),
+                     290: (0x0B, 0)}
     errors = {cycle: observed.errors[cycle] for cycle in script if script[cycle][0] == "W"}
-    assert errors == {250: 0, 256: 0, 264: 0, 268: 0, 272: 1, 276: 0, 284: 1}
+    assert errors == {250: 0, 256: 0, 264: 0, 268: 0, 272: 0, 276: 0, 284: 1, 288: 1}
 
 
 def test_off_mode_commit_loads_estimator_and_clamps():

@@ -8,6 +8,7 @@ import numpy as np
 import pytest
 
 from dv.model import fixed_estimator as fe
+from dv.model import fixed_regs as fr
 from dv.model.fixed_signal import cos_t, sin_t
 
 LIMIT = (1 << 22) - 1
@@ -18,10 +19,18 @@ WIDEST_RESIDUAL = 12868
 GRID_STEP = 1 << 15
 TAPS = {0: fe.TIMING_TAPS, 1: fe.BANDWIDTH_TAPS}
 
-# Configuration of top.branch_ref_term_sat
-BRANCH_FREQ = 0x6600_0000
-BRANCH_TRIM_AMP = int(np.floor(1.3 * 2047 / 2048 * 65536 + 0.5))
+# Configuration of top.branch_ref_term_sat: the largest legal TRIM_AMP at the
+# band edge, then refused words and the timing terms each would saturate
+BRANCH_FREQ = BAND_EDGE
+BRANCH_TRIM_AMP = fr.TRIM_AMP_MAX
 BRANCH_MSIGMA = 7
+BRANCH_REFUSED = {
+    0x145A3: [0, 0, 0, 0],
+    0x145A6: [0, 0, 1, 0],
+    0x1874A: [0, 0, 1, 1],
+    0x1977F: [0, 1, 1, 1],
+    TRIM_AMP_TOP: [0, 1, 1, 1],
+}
 
 COS = np.array([cos_t(i) for i in range(4096)], dtype=np.int64)
 SIN = np.array([sin_t(i) for i in range(4096)], dtype=np.int64)
@@ -134,6 +143,24 @@ def test_timing_u0_never_saturates():
     assert largest <= LIMIT
 
 
+def refused(trim_amp):
+    return fr.RegisterFile().write(fr.REG_TRIM_AMP, trim_amp, 0xF) == (1, 0)
+
+
+@pytest.mark.parametrize("model, position", [(0, 1), (0, 2), (0, 3), (1, 0), (1, 1), (1, 2),
+                                             (1, 3)])
+def test_every_term_within_range_at_the_limit(model, position):
+    assert not refused(fr.TRIM_AMP_MAX) and refused(fr.TRIM_AMP_MAX + 1)
+    index = position - 1 if model == 0 else position
+    bound = term_bound(model, index, fr.TRIM_AMP_MAX)
+    assert bound <= LIMIT, f"u_{position} of model {model} may reach {bound:.0f}"
+
+
+def test_timing_u0_within_range_at_the_limit():
+    largest = max(abs(rnd(fr.TRIM_AMP_MAX * c, 13)) for c in COS.tolist())
+    assert largest <= LIMIT
+
+
 @pytest.mark.parametrize("position", [1, 2, 3])
 def test_timing_terms_never_saturate_at_full_scale(position):
     bound = term_bound(0, position - 1, TRIM_AMP_ONE)
@@ -149,14 +176,36 @@ def test_timing_terms_saturate_above_threshold(position, lowest):
     terms = {fe.reference_terms([gain], TRIM_AMP_TOP, index << 20)[0] for index in range(4096)}
     assert {LIMIT, -LIMIT - 1} <= terms
 
+    # Every saturating value is refused at the register
+    assert lowest > fr.TRIM_AMP_MAX
+    assert refused(lowest) and refused(TRIM_AMP_TOP)
+
+
+def test_limit_is_the_least_saturating_value_less_the_margin():
+    # Interface Specification, section 6.1: 0x145A6 less the 4 LSB margin of
+    # the bound
+    least = min(0x1977F, 0x145A6, 0x1874A)
+    assert fr.TRIM_AMP_MAX == least - 4 == 0x145A2
+
 
 def test_branch_configuration():
     gains = fe.responses(BRANCH_FREQ, 0)
     phases = [(BRANCH_MSIGMA * m * BRANCH_FREQ) % (1 << 32) for m in range(128)]
     assert BRANCH_FREQ <= BAND_EDGE
-    for amplitude, expected in ((BRANCH_TRIM_AMP, [0, 0, 1, 0]), (TRIM_AMP_TOP, [0, 1, 1, 1])):
+    assert not refused(BRANCH_TRIM_AMP)
+
+    # The largest legal word saturates no term at the slot phases of the test
+    # or at any table index
+    for phase in phases + [index << 20 for index in range(4096)]:
+        terms = fe.reference_terms(gains, BRANCH_TRIM_AMP, phase)
+        assert all(-LIMIT - 1 < term < LIMIT for term in terms), (hex(phase), terms)
+
+    # The words the test writes beyond the limit are refused, and each would
+    # saturate the timing terms listed at some table index
+    for amplitude, expected in BRANCH_REFUSED.items():
+        assert refused(amplitude), hex(amplitude)
         hits = [0] * 4
-        for phase in phases:
-            for position, term in enumerate(fe.reference_terms(gains, amplitude, phase)):
+        for index in range(4096):
+            for position, term in enumerate(fe.reference_terms(gains, amplitude, index << 20)):
                 hits[position] += term in (LIMIT, -LIMIT - 1)
-        assert [int(count > 0) for count in hits] == expected, hits
+        assert [int(count > 0) for count in hits] == expected, (hex(amplitude), hits)

@@ -210,6 +210,32 @@ def test_msigma_limits_and_lane_delay_fields(tmp_path):
         assert printed[f"MK_TIADC_LANE_DELAY_SHIFT({lane})"] == 2 * lane
 
 
+# Largest legal values, Interface Specification, section 6.1
+SPEC_LIMITS = {"MU": 0x0001FFFF, "TRIM_AMP": 0x000145A2}
+
+
+@pytest.mark.parametrize("name", sorted(SPEC_LIMITS))
+def test_write_limits_follow_the_model(tmp_path, name):
+    macro = f"MK_TIADC_{name}_MAX"
+    printed = compiled_values(tmp_path, [macro, f"MK_TIADC_{name}_MASK"])
+    limit = printed[macro]
+    assert limit == getattr(fr, f"{name}_MAX") == SPEC_LIMITS[name]
+    assert limit & printed[f"MK_TIADC_{name}_MASK"] == limit
+    addr = getattr(fr, f"REG_{name}")
+    for value, error in ((limit, 0), (limit + 1, 1), (limit | 0xFFFC0000, 0),
+                         ((limit + 1) | 0xFFFC0000, 1)):
+        regs = fr.RegisterFile()
+        assert regs.write(addr, value, 0xF) == (error, 0), hex(value)
+        held = limit if error == 0 else fr.RW_REGISTERS[addr][0]
+        assert regs.read(addr, None) == (held, 0), hex(value)
+
+
+def test_msigma_limits_follow_the_model(tmp_path):
+    printed = compiled_values(tmp_path, ["MK_TIADC_MSIGMA_MIN", "MK_TIADC_MSIGMA_MAX"])
+    assert printed["MK_TIADC_MSIGMA_MIN"] == fr.MSIGMA_MIN
+    assert printed["MK_TIADC_MSIGMA_MAX"] == fr.MSIGMA_MAX
+
+
 @pytest.mark.parametrize("hp2,hp3", [(-1, 0), (0, -1), (0x0FFFF, 0x1FFF), (-0x10000, -0x2000)])
 def test_derived_packing(tmp_path, hp2, hp3):
     printed = compiled_values(tmp_path, ["MK_TIADC_HP2_SHIFT", "MK_TIADC_HP2_MASK",

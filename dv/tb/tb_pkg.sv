@@ -19,6 +19,10 @@ package tb_pkg;
   localparam bit [31:0] REF_BAND_HIGH = 32'h6666_6666;  // largest legal positive step
   localparam bit [31:0] REF_BAND_LOW = 32'h9999_999A;  // smallest legal negative step
 
+  // Largest legal field values of MU and TRIM_AMP (17:0)
+  localparam bit [17:0] MU_WRITE_LIMIT = 18'h1_FFFF;
+  localparam bit [17:0] TRIM_AMP_WRITE_LIMIT = 18'h1_45A2;
+
   // Reference terms at the 23-bit limit, counted by tb_ref_probe
   longint ref_term_high[4];
   longint ref_term_low[4];

@@ -206,6 +206,7 @@ task automatic run_test();
     "soak":                test_soak();
     "apb_read_timing":     test_apb_read_timing();
     "ref_band":            test_ref_band();
+    "reg_limits":          test_reg_limits();
     default: begin
       if (estimator_test(test_name)) run_estimator_test(test_name);
       else begin

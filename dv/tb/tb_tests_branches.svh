@@ -238,14 +238,14 @@ task automatic test_branch_ref_sat();
 endtask
 
 // -----------------------------------------------------------------------------
-// Reference terms at the 23-bit limit from a legal reference
+// Reference terms at the largest legal TRIM_AMP
 // -----------------------------------------------------------------------------
-// At 0x6600_0000, inside the design band, |G_2| of the timing model is 3.12,
-// so u_2 passes |u_l| < 4 on about 14 of the 128 slot phases once A is 1.3.
-// A path gain of 1.3 at REF_AMP 2047 gives that tone with matched trims, and
-// sub-ADC gains of 0.76 keep every reserved sample inside full scale. The
-// largest TRIM_AMP word then takes u_1 and u_3 past the limit as well, while
-// u_0 = ac of the timing model stays below it.
+// At the band edge 0x6666_6666 |G_2| of the timing model is 3.14, so u_2
+// would reach |u_l| < 4 from TRIM_AMP 0x145A6, u_3 from 0x1874A and u_1 from
+// 0x1977F. A path gain of 1.2726 at REF_AMP 2047 gives the tone that the
+// largest legal TRIM_AMP, 0x145A2, matches, and sub-ADC gains of 0.76 keep
+// every reserved sample inside full scale. The saturating words are refused
+// and the trim in force stays.
 task automatic count_ref_terms(output longint high[4], output longint low[4]);
   foreach (high[l]) begin
     high[l] = ref_term_high[l];
@@ -269,28 +269,42 @@ task automatic expect_ref_terms(string what, longint high[4], longint low[4], bi
   end
 endtask
 
-task automatic test_branch_ref_term_sat();
-  localparam bit [31:0] FREQ = 32'h6600_0000;
-  localparam int REF_AMP = 2047;
-  localparam bit [31:0] TRIM_AMP_TOP = 32'h0003_FFFF;
-  longint high[4], low[4], start_count, end_count;
-  real state[48];
-  real ma, mb, mp;
-  env.budget = 6000;
-  env.path.gain = 1.3;
+// Plant whose matched trim at REF_AMP 2047 is the largest legal TRIM_AMP
+task automatic band_edge_plant();
+  env.path.gain = real'(TRIM_AMP_WRITE_LIMIT) / 65536.0 * 2048.0 / 2047.0;
   env.conv.paper_vectors();
   foreach (env.conv.alpha[k]) begin
     env.conv.alpha[k] = 0.1 * env.conv.alpha[k];
     env.conv.beta[k]  = -0.24;
   end
   env.conv.multitone(0.95);
-  start();
-  setup_reference_at(7, FREQ, REF_AMP);
-  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
-  $display("matched trims: TRIM_AMP %h", env.path.trim_amp(FREQ, REF_AMP));
-  expect_ref_error(0, "reference at 0x6600_0000");
+endtask
 
-  // Matched trims, u_2 only
+task automatic test_branch_ref_term_sat();
+  localparam int REF_AMP = 2047;
+  bit [31:0] refused[5] = '{
+      32'h0001_45A3,
+      32'h0001_45A6,
+      32'h0001_874A,
+      32'h0001_977F,
+      32'h0003_FFFF
+  };
+  bit [31:0] limit = 32'(TRIM_AMP_WRITE_LIMIT);
+  longint high[4], low[4], start_count, end_count;
+  real state[48];
+  real ma, mb, mp;
+  env.budget = 6000;
+  band_edge_plant();
+  start();
+  setup_reference_at(7, REF_BAND_HIGH, REF_AMP);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  $display("matched trims: TRIM_AMP %h", env.path.trim_amp(REF_BAND_HIGH, REF_AMP));
+  if (env.path.trim_amp(REF_BAND_HIGH, REF_AMP) != limit)
+    env.error("matched trims: TRIM_AMP is not the largest legal value");
+  expect_read(REG_TRIM_AMP, limit, "matched trims: TRIM_AMP");
+  expect_ref_error(0, "reference at 0x6666_6666");
+
+  // Largest legal word, no term at its limit
   tick(300);
   count_ref_terms(high, low);
   read_counter(REG_CNT_UPDATE, start_count);
@@ -299,27 +313,31 @@ task automatic test_branch_ref_term_sat();
     read_state(state);
   end
   read_counter(REG_CNT_UPDATE, end_count);
-  $display("matched trims: %0d updates", end_count - start_count);
-  if (end_count == start_count) env.error("matched trims: no estimator update");
-  expect_ref_terms("matched trims", high, low, 4'b0100);
-  expect_counter(REG_CNT_REJ_OVR, 0, "matched trims: CNT_REJ_OVR");
+  $display("largest legal TRIM_AMP: %0d updates", end_count - start_count);
+  if (end_count == start_count) env.error("largest legal TRIM_AMP: no estimator update");
+  expect_ref_terms("largest legal TRIM_AMP", high, low, 4'b0000);
+  expect_counter(REG_CNT_REJ_OVR, 0, "largest legal TRIM_AMP: CNT_REJ_OVR");
   live_error(ma, mb, mp, 1);
-  $display("matched trims: mean-square error alpha %.3e beta %.3e phi %.3e", ma, mb, mp);
+  $display("largest legal TRIM_AMP: mean-square error alpha %.3e beta %.3e phi %.3e", ma, mb, mp);
 
-  // Largest TRIM_AMP word, u_1 to u_3
-  apb_write(REG_TRIM_AMP, TRIM_AMP_TOP);
-  tick(20);
+  // Saturating words, whole and through byte 0, refused
   count_ref_terms(high, low);
   read_counter(REG_CNT_UPDATE, start_count);
+  foreach (refused[i]) begin
+    expect_write(REG_TRIM_AMP, refused[i], 4'hF, 1, $sformatf("TRIM_AMP %h", refused[i]));
+    expect_read(REG_TRIM_AMP, limit, $sformatf("TRIM_AMP after %h", refused[i]));
+  end
+  expect_write(REG_TRIM_AMP, 32'h0000_00A6, 4'h1, 1, "TRIM_AMP byte 0 merged to 0x145A6");
+  expect_read(REG_TRIM_AMP, limit, "TRIM_AMP after byte 0");
   for (int i = 0; i < 3; i++) begin
     tick(400);
     read_state(state);
   end
   read_counter(REG_CNT_UPDATE, end_count);
-  $display("TRIM_AMP %h: %0d updates", TRIM_AMP_TOP, end_count - start_count);
-  if (end_count == start_count) env.error("largest TRIM_AMP: no estimator update");
-  expect_ref_terms("largest TRIM_AMP", high, low, 4'b1110);
-  expect_ref_error(0, "largest TRIM_AMP");
+  $display("after the refused words: %0d updates", end_count - start_count);
+  if (end_count == start_count) env.error("after the refused words: no estimator update");
+  expect_ref_terms("after the refused words", high, low, 4'b0000);
+  expect_ref_error(0, "after the refused words");
   apb_write(REG_CTRL, ctrl_word(MODE_FREEZE));
   tick(40);
   finish();

@@ -104,9 +104,9 @@ task automatic wait_counter(bit [11:0] addr, longint count, longint limit, strin
   env.error($sformatf("%s: counter %03h still %0d by cycle %0d", what, addr, value, limit));
 endtask
 
-// The relative outlier test and the restart are off, so a step size above the
-// NLMS limit raises the mean residual until the watchdog finds it. With the
-// settings of section 7.10 the outlier test rejects the growing errors
+// The relative outlier test and the restart are off, so a residual that grows
+// under the largest legal step size rises until the watchdog finds it. With
+// the settings of section 7.10 the outlier test rejects the growing errors
 // instead, and the restart holds the guard in acquisition.
 task automatic rollback_settings();
   guard_settings(256);
@@ -114,13 +114,18 @@ task automatic rollback_settings();
   apb_write(REG_REJECT_RESTART, 0);
 endtask
 
-// Converged plant with the guard on, then a divergence through a step size
-// above the NLMS limit; returns the state read back right after the rollback
+// Converged plant with the guard on, then a divergence through the largest
+// legal step size; returns the state read back right after the rollback.
+// At MU 2 - 2^-16 an NLMS update turns the error along g into its negative
+// plus twice the sample's own error, so the parameter error takes a random
+// walk (noise gain mu/(2-mu)) and the residual passes four times the floor
+// within one or two windows. At MU 1.75 the gain is 7 and the residual
+// settles, so the watchdog finds nothing.
 task automatic rollback_case(string what, bit freeze_after, output real converged[48],
                              output real restored[48], output real good[48]);
   longint seen_at, freeze;
   bit [31:0] status;
-  int mu_div = 32'h2_2000;
+  int mu_div = 32'h1_FFFF;
   void'($value$plusargs("mu_div=%h", mu_div));
   rollback_settings();
   setup_reference(7);
@@ -352,7 +357,7 @@ endtask
 task automatic rollback_case_trimmed(output real converged[48], output real restored[48]);
   longint seen_at;
   bit [31:0] status;
-  int mu_div = 32'h2_2000;
+  int mu_div = 32'h1_FFFF;
   void'($value$plusargs("mu_div=%h", mu_div));
   rollback_settings();
   setup_reference(7);

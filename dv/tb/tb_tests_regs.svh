@@ -244,3 +244,121 @@ task automatic test_ref_band();
                         counts[0] - rejects[0], counts[1] - rejects[1]));
   finish();
 endtask
+
+// -----------------------------------------------------------------------------
+// Register write limits
+// -----------------------------------------------------------------------------
+task automatic expect_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit error,
+                            string what);
+  tb_apb_request req = env.apb.post(1, addr, data, strb, env.cycle);
+  while (!req.done) @(posedge clk);
+  if (req.aborted) env.error($sformatf("%s: write aborted", what));
+  else if (req.slverr != error)
+    env.error($sformatf("%s: write of %h, strobes %h, to 0x%03h: PSLVERR %0d, expected %0d", what,
+                        data, strb, addr, req.slverr, error));
+endtask
+
+// One write and the value read right after it
+task automatic limit_case(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit error,
+                          bit [31:0] held, string what);
+  expect_write(addr, data, strb, error, what);
+  expect_read(addr, held, what);
+endtask
+
+// Each limit, one LSB beyond it, bits above the field and merged strobes,
+// then the estimator at Msigma 7 with the largest legal TRIM_AMP at the band
+// edge. Refused writes change no setting, so they start no acquisition.
+task automatic test_reg_limits();
+  localparam int REF_AMP = 2047;
+  bit [31:0] status;
+  longint high[4], low[4], start_count, end_count;
+  env.budget = 7500;
+  band_edge_plant();
+  start();
+  count_ref_terms(high, low);
+
+  // MU, 17:0, largest legal value 0x1FFFF
+  expect_read(REG_MU, 32'h0001_0000, "MU reset value");
+  limit_case(REG_MU, 32'h0001_FFFF, 4'hF, 0, 32'h0001_FFFF, "MU at its limit");
+  limit_case(REG_MU, 32'h0002_0000, 4'hF, 1, 32'h0001_FFFF, "MU one LSB beyond its limit");
+  limit_case(REG_MU, 32'h0003_FFFF, 4'hF, 1, 32'h0001_FFFF, "MU at the top of its field");
+  limit_case(REG_MU, 32'h0002_2000, 4'hF, 1, 32'h0001_FFFF, "MU 2.125");
+  limit_case(REG_MU, 32'hFFFD_FFFF, 4'hF, 0, 32'h0001_FFFF, "MU limit with upper bits set");
+  limit_case(REG_MU, 32'hFFFE_0000, 4'hF, 1, 32'h0001_FFFF, "MU beyond with upper bits set");
+  limit_case(REG_MU, 32'h0000_0000, 4'h4, 0, 32'h0000_FFFF, "MU byte 2 cleared");
+  limit_case(REG_MU, 32'h0001_0000, 4'h4, 0, 32'h0001_FFFF, "MU byte 2 merged to the limit");
+  limit_case(REG_MU, 32'h0002_0000, 4'h4, 1, 32'h0001_FFFF, "MU byte 2 merged beyond");
+  limit_case(REG_MU, 32'h00FD_0000, 4'h4, 0, 32'h0001_FFFF, "MU byte 2 with upper bits set");
+  limit_case(REG_MU, 32'h0002_0000, 4'h3, 0, 32'h0001_0000, "MU bytes 0 and 1");
+  limit_case(REG_MU, 32'hFFFF_FFFF, 4'h0, 0, 32'h0001_0000, "MU without strobes");
+  limit_case(REG_MU, 32'hFF02_0000, 4'h8, 0, 32'h0001_0000, "MU byte 3 alone");
+
+  // TRIM_AMP, 17:0, largest legal value 0x145A2
+  expect_read(REG_TRIM_AMP, 32'h0000_8000, "TRIM_AMP reset value");
+  limit_case(REG_TRIM_AMP, 32'h0001_45A2, 4'hF, 0, 32'h0001_45A2, "TRIM_AMP at its limit");
+  limit_case(REG_TRIM_AMP, 32'h0001_45A3, 4'hF, 1, 32'h0001_45A2, "TRIM_AMP one LSB beyond");
+  limit_case(REG_TRIM_AMP, 32'h0003_FFFF, 4'hF, 1, 32'h0001_45A2, "TRIM_AMP at the top");
+  limit_case(REG_TRIM_AMP, 32'hFFFD_45A2, 4'hF, 0, 32'h0001_45A2,
+             "TRIM_AMP limit with upper bits set");
+  limit_case(REG_TRIM_AMP, 32'hFFFD_45A3, 4'hF, 1, 32'h0001_45A2,
+             "TRIM_AMP beyond with upper bits set");
+  limit_case(REG_TRIM_AMP, 32'h0000_00A3, 4'h1, 1, 32'h0001_45A2, "TRIM_AMP byte 0 merged beyond");
+  limit_case(REG_TRIM_AMP, 32'h0000_00A1, 4'h1, 0, 32'h0001_45A1, "TRIM_AMP byte 0 below");
+  limit_case(REG_TRIM_AMP, 32'h0000_4600, 4'h2, 1, 32'h0001_45A1, "TRIM_AMP byte 1 merged beyond");
+  limit_case(REG_TRIM_AMP, 32'h0000_0000, 4'h4, 0, 32'h0000_45A1, "TRIM_AMP byte 2 cleared");
+  limit_case(REG_TRIM_AMP, 32'h0002_0000, 4'h4, 1, 32'h0000_45A1, "TRIM_AMP byte 2 merged beyond");
+  limit_case(REG_TRIM_AMP, 32'h00FD_0000, 4'h4, 0, 32'h0001_45A1,
+             "TRIM_AMP byte 2 with upper bits set");
+  limit_case(REG_TRIM_AMP, 32'h0000_00A2, 4'h1, 0, 32'h0001_45A2, "TRIM_AMP byte 0 to the limit");
+  limit_case(REG_TRIM_AMP, 32'hFF00_0000, 4'h8, 0, 32'h0001_45A2, "TRIM_AMP byte 3 alone");
+
+  // MSIGMA, 5:0, the bits above the field ignored
+  limit_case(REG_MSIGMA, 32'hFFFF_FFC9, 4'hF, 0, 32'h0000_0009, "MSIGMA 9 with upper bits set");
+  limit_case(REG_MSIGMA, 32'h0000_0107, 4'hF, 0, 32'h0000_0007, "MSIGMA 7 with bit 8 set");
+  limit_case(REG_MSIGMA, 32'hFFFF_FFC8, 4'hF, 1, 32'h0000_0007, "MSIGMA 8 with upper bits set");
+  limit_case(REG_MSIGMA, 32'h0000_0B00, 4'h2, 0, 32'h0000_0007, "MSIGMA byte 1 alone");
+
+  // Largest legal TRIM_AMP at the band edge, recommended guard settings
+  guard_settings();
+  apb_write(REG_COMMIT_INTERVAL, 128);
+  setup_reference_at(7, REF_BAND_HIGH, REF_AMP);
+  if (env.path.trim_amp(REF_BAND_HIGH, REF_AMP) != 32'(TRIM_AMP_WRITE_LIMIT))
+    env.error($sformatf("band edge plant: matched TRIM_AMP %h",
+                        env.path.trim_amp(REF_BAND_HIGH, REF_AMP)));
+  expect_read(REG_TRIM_AMP, 32'(TRIM_AMP_WRITE_LIMIT), "TRIM_AMP in force");
+  apb_write(REG_MU, 32'h0001_0000);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  expect_ref_error(0, "band edge");
+  tick(2800);
+  expect_acquisition(0, "band edge, TRIM_AMP at its limit");
+
+  // Refused words leave the settings and the guard state alone
+  apb_write(REG_IRQ_STATUS, IRQ_ENABLE_MASK);
+  read_counter(REG_CNT_UPDATE, start_count);
+  limit_case(REG_TRIM_AMP, 32'h0001_45A3, 4'hF, 1, 32'(TRIM_AMP_WRITE_LIMIT),
+             "running, TRIM_AMP one LSB beyond");
+  limit_case(REG_TRIM_AMP, 32'h0000_00A6, 4'h1, 1, 32'(TRIM_AMP_WRITE_LIMIT),
+             "running, TRIM_AMP byte 0 merged to 0x145A6");
+  limit_case(REG_TRIM_AMP, 32'h0003_FFFF, 4'hF, 1, 32'(TRIM_AMP_WRITE_LIMIT),
+             "running, TRIM_AMP at the top");
+  limit_case(REG_MU, 32'h0002_0000, 4'hF, 1, 32'h0001_0000, "running, MU one LSB beyond");
+  tick(200);
+  expect_acquisition(0, "after the refused writes");
+  expect_read(REG_IRQ_STATUS, 0, "IRQ_STATUS.ACQUIRE after the refused writes", 1 << IRQ_ACQUIRE);
+  apb_read(REG_STATUS, status);
+  if (status[9:7] != 0) env.error($sformatf("refused writes: backoff %0d", status[9:7]));
+
+  // MU at its limit is taken
+  limit_case(REG_MU, 32'h0001_FFFF, 4'hF, 0, 32'h0001_FFFF, "running, MU at its limit");
+  tick(600);
+  read_counter(REG_CNT_UPDATE, end_count);
+  $display("band edge: %0d updates after the refused writes", end_count - start_count);
+  if (end_count - start_count < 100)
+    env.error($sformatf("band edge: only %0d updates after the refused writes",
+                        end_count - start_count));
+  expect_ref_terms("TRIM_AMP at its limit", high, low, 4'b0000);
+  expect_ref_error(0, "band edge, at the end");
+  apb_write(REG_CTRL, ctrl_word(MODE_FREEZE));
+  tick(40);
+  finish();
+endtask

@@ -442,8 +442,9 @@ task automatic soak_quiet_action();
   end
 endtask
 
-// Auto mode with the watchdog armed, then a step size above the NLMS limit.
-// Commits and manual loads keep coming while the watchdog rolls back.
+// Auto mode with the watchdog armed, then the largest legal step size, whose
+// residual grows until the watchdog rolls back (rollback_case). Commits and
+// manual loads keep coming while it does.
 task automatic soak_steady();
   longint deadline;
   bit [31:0] freeze_before, freeze_now;
@@ -465,7 +466,7 @@ task automatic soak_steady();
   // Commit requests race the rollback. A return to auto mode would restart
   // acquisition and disarm the watchdog, so the manual load comes after it.
   apb_read(REG_CNT_FREEZE, freeze_before);
-  apb_write(REG_MU, 32'h2_2000);
+  apb_write(REG_MU, 32'h1_FFFF);
   deadline = env.cycle + 3000;
   do begin
     if (soak_chance(40)) soak_write(REG_CMD, 1 << CMD_COMMIT);

@@ -381,7 +381,8 @@ checks. Each is also compared with the bit-accurate model.
      - every parameter within 1e-3 of its converged value after the
        rollback
    * - ``guard_divergence``
-     - ``MU`` above the NLMS limit, restored after the rollback
+     - ``MU`` at its largest legal value 0x1FFFF, where each update flips
+       the error along ``g``, restored after the rollback
      - one rollback, backoff raised and recovered, converged at the end
    * - ``guard_drift``, ``guard_drift_noise``
      - slow drift of alpha, beta and phi with the recommended guard settings,
@@ -413,14 +414,22 @@ checks. Each is also compared with the bit-accurate model.
      - ``REF_ERROR`` set, live state read every 400 clocks and unchanged,
        no estimator update, ``CNT_REJ_OVR`` 0
    * - ``branch_ref_term_sat``
-     - timing model, ``REF_FREQ`` 0x6600_0000, ``REF_AMP`` 2047 through a
-       path gain of 1.3 with the trims matched (``TRIM_AMP`` 0x14CA3) and
-       sub-ADC gains 0.76, then ``TRIM_AMP`` 0x3FFFF
-     - ``REF_ERROR`` clear and updates in both parts. With the matched trims
-       ``u_2`` reaches its limit and ``u_0``, ``u_1`` and ``u_3`` never do,
-       with ``CNT_REJ_OVR`` 0. At 0x3FFFF ``u_1`` to ``u_3`` reach their
-       limits and ``u_0`` does not. The terms are counted on ``fe_slot_u``
+     - timing model at the band edge ``REF_FREQ`` 0x6666_6666, ``REF_AMP``
+       2047 through a path gain that matches the largest legal ``TRIM_AMP``
+       0x145A2, then the words 0x145A3, 0x145A6, 0x1874A, 0x1977F and
+       0x3FFFF and a byte-0 write that would merge to 0x145A6
+     - ``REF_ERROR`` clear and updates in both parts, no term ``u_l`` at its
+       limit, ``CNT_REJ_OVR`` 0, each saturating word answered with
+       ``PSLVERR`` and 0x145A2 kept. The terms are counted on ``fe_slot_u``
        of ``mk_farrow_est`` by the probe ``dv/tb/tb_ref_probe.sv``
+   * - ``reg_limits``
+     - ``MU``, ``TRIM_AMP`` and ``MSIGMA`` written at each limit, one LSB
+       beyond, with bits above the field and with partial strobes, then auto
+       mode at Msigma 7 at the band edge with ``TRIM_AMP`` 0x145A2, refused
+       words while running, and ``MU`` 0x1FFFF
+     - ``PSLVERR`` and the value read back after every write, no
+       acquisition restart or backoff from a refused word, updates with no
+       term ``u_l`` at its limit
    * - ``ref_band``
      - auto mode converged at ``REF_FREQ`` 0x3400_0000, then 0x6666_6667
        with a clipping burst and a valid gap, 0x7D00_0000, the band edges
@@ -450,8 +459,8 @@ checks. Each is also compared with the bit-accurate model.
        and together, reads over the whole map, TREADY holds of up to 145
        clocks, valid gaps, clipping bursts, forced over-range, outlier codes,
        a tone at 0.85 pi, two or three resets of one to three clocks under
-       traffic, and two auto-mode episodes with ``MU`` 2.125 that end in a
-       rollback racing a commit request
+       traffic, and two auto-mode episodes with ``MU`` 0x1FFFF that end in
+       a rollback racing a commit request
      - ``irq`` in the setup cycle of every ``IRQ_STATUS`` read equal to the
        enabled bits it returns, a bank flip within 700 clocks of every commit
        request,
@@ -626,12 +635,10 @@ not reached.
      - ``branch_outlier_run``
    * - guard step backoff held at 7
      - ``branch_backoff``
-   * - reference term of subfilter 1 at its limit
-     - ``branch_ref_term_sat``
-   * - reference term of subfilter 2 at its limit
-     - ``branch_ref_term_sat``
-   * - reference term of subfilter 3 at its limit
-     - ``branch_ref_term_sat``
+
+No legal ``TRIM_AMP`` brings a reference term ``u_l`` to its limit
+(Merak-TIADC Estimator, section 10.3), so the plan has no cover point for
+it, and the saturation of these terms is reached by no test.
 
 5. Results
 ==========

@@ -71,7 +71,7 @@ RW_REGISTERS = {
     REG_REJECT_RESTART:  (0x00000000, 0xFFFFFFFF),
 }
 
-# Write limits on the field value, which is the stored bits of the register
+# Write limits on the whole merged word, so no bit may be set above the field
 MSIGMA_MIN = 7
 MSIGMA_MAX = 63
 MU_MAX = 0x1FFFF
@@ -177,10 +177,10 @@ def strobe_mask(strobe):
 
 
 def legal_write(addr, merged):
-    """Limit of a register on the merged word, with the bits above the field ignored."""
+    """Limit of a register on the whole merged word."""
     if addr not in WRITE_LIMITS:
         return True
-    return WRITE_LIMITS[addr](merged & RW_REGISTERS[addr][1])
+    return WRITE_LIMITS[addr](merged)
 
 
 def region_field(addr, base):

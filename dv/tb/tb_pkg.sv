@@ -19,9 +19,9 @@ package tb_pkg;
   localparam bit [31:0] REF_BAND_HIGH = 32'h6666_6666;  // largest legal positive step
   localparam bit [31:0] REF_BAND_LOW = 32'h9999_999A;  // smallest legal negative step
 
-  // Largest legal field values of MU and TRIM_AMP (17:0)
-  localparam bit [17:0] MU_WRITE_LIMIT = 18'h1_FFFF;
-  localparam bit [17:0] TRIM_AMP_WRITE_LIMIT = 18'h1_45A2;
+  // Largest legal merged words of MU and TRIM_AMP
+  localparam bit [31:0] MU_WRITE_LIMIT = 32'h0001_FFFF;
+  localparam bit [31:0] TRIM_AMP_WRITE_LIMIT = 32'h0001_45A2;
 
   // Reference terms at the 23-bit limit, counted by tb_ref_probe
   longint ref_term_high[4];

@@ -42,8 +42,8 @@ class tb_shadow;
   endfunction
 
   // 0 or 1 as the specification fixes PSLVERR. The word at +C of STAGE and
-  // LIVE is unmapped. The MSIGMA, MU and TRIM_AMP limits take the field of
-  // the value after the strobes, with the bits above it ignored.
+  // LIVE is unmapped. The MSIGMA, MU and TRIM_AMP limits take the whole
+  // word after the strobes.
   function int expected_slverr(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
     bit [11:0] a = {addr[11:2], 2'b00};
     bit [31:0] merged;
@@ -56,9 +56,9 @@ class tb_shadow;
     if (!mapped) return 1;
     if (write && ro) return 1;
     merged = merge(a, data, strb);
-    if (write && a == REG_MSIGMA) return (merged[5:0] < 7 || merged[0] == 0) ? 1 : 0;
-    if (write && a == REG_MU) return merged[17:0] > MU_WRITE_LIMIT ? 1 : 0;
-    if (write && a == REG_TRIM_AMP) return merged[17:0] > TRIM_AMP_WRITE_LIMIT ? 1 : 0;
+    if (write && a == REG_MSIGMA) return (merged > 63 || merged < 7 || merged[0] == 0) ? 1 : 0;
+    if (write && a == REG_MU) return merged > MU_WRITE_LIMIT ? 1 : 0;
+    if (write && a == REG_TRIM_AMP) return merged > TRIM_AMP_WRITE_LIMIT ? 1 : 0;
     return 0;
   endfunction
 

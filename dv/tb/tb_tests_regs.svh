@@ -266,6 +266,7 @@ task automatic limit_case(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit 
 endtask
 
 // Each limit, one LSB beyond it, bits above the field and merged strobes,
+// the limit taken on the whole merged word,
 // then the estimator at Msigma 7 with the largest legal TRIM_AMP at the band
 // edge. Refused writes change no setting, so they start no acquisition.
 task automatic test_reg_limits();
@@ -283,22 +284,25 @@ task automatic test_reg_limits();
   limit_case(REG_MU, 32'h0002_0000, 4'hF, 1, 32'h0001_FFFF, "MU one LSB beyond its limit");
   limit_case(REG_MU, 32'h0003_FFFF, 4'hF, 1, 32'h0001_FFFF, "MU at the top of its field");
   limit_case(REG_MU, 32'h0002_2000, 4'hF, 1, 32'h0001_FFFF, "MU 2.125");
-  limit_case(REG_MU, 32'hFFFD_FFFF, 4'hF, 0, 32'h0001_FFFF, "MU limit with upper bits set");
+  limit_case(REG_MU, 32'hFFFD_FFFF, 4'hF, 1, 32'h0001_FFFF, "MU limit with upper bits set");
+  limit_case(REG_MU, 32'h0004_0000, 4'hF, 1, 32'h0001_FFFF, "MU 4.0 not taken as 0");
   limit_case(REG_MU, 32'hFFFE_0000, 4'hF, 1, 32'h0001_FFFF, "MU beyond with upper bits set");
   limit_case(REG_MU, 32'h0000_0000, 4'h4, 0, 32'h0000_FFFF, "MU byte 2 cleared");
   limit_case(REG_MU, 32'h0001_0000, 4'h4, 0, 32'h0001_FFFF, "MU byte 2 merged to the limit");
   limit_case(REG_MU, 32'h0002_0000, 4'h4, 1, 32'h0001_FFFF, "MU byte 2 merged beyond");
-  limit_case(REG_MU, 32'h00FD_0000, 4'h4, 0, 32'h0001_FFFF, "MU byte 2 with upper bits set");
+  limit_case(REG_MU, 32'h00FD_0000, 4'h4, 1, 32'h0001_FFFF, "MU byte 2 with upper bits set");
   limit_case(REG_MU, 32'h0002_0000, 4'h3, 0, 32'h0001_0000, "MU bytes 0 and 1");
   limit_case(REG_MU, 32'hFFFF_FFFF, 4'h0, 0, 32'h0001_0000, "MU without strobes");
-  limit_case(REG_MU, 32'hFF02_0000, 4'h8, 0, 32'h0001_0000, "MU byte 3 alone");
+  limit_case(REG_MU, 32'hFF02_0000, 4'h8, 1, 32'h0001_0000, "MU byte 3 alone");
+  limit_case(REG_MU, 32'hFF00_0000, 4'h7, 0, 32'h0000_0000, "MU byte 3 without strobe");
+  limit_case(REG_MU, 32'h0001_0000, 4'hF, 0, 32'h0001_0000, "MU back to 1.0");
 
   // TRIM_AMP, 17:0, largest legal value 0x145A2
   expect_read(REG_TRIM_AMP, 32'h0000_8000, "TRIM_AMP reset value");
   limit_case(REG_TRIM_AMP, 32'h0001_45A2, 4'hF, 0, 32'h0001_45A2, "TRIM_AMP at its limit");
   limit_case(REG_TRIM_AMP, 32'h0001_45A3, 4'hF, 1, 32'h0001_45A2, "TRIM_AMP one LSB beyond");
   limit_case(REG_TRIM_AMP, 32'h0003_FFFF, 4'hF, 1, 32'h0001_45A2, "TRIM_AMP at the top");
-  limit_case(REG_TRIM_AMP, 32'hFFFD_45A2, 4'hF, 0, 32'h0001_45A2,
+  limit_case(REG_TRIM_AMP, 32'hFFFD_45A2, 4'hF, 1, 32'h0001_45A2,
              "TRIM_AMP limit with upper bits set");
   limit_case(REG_TRIM_AMP, 32'hFFFD_45A3, 4'hF, 1, 32'h0001_45A2,
              "TRIM_AMP beyond with upper bits set");
@@ -307,16 +311,18 @@ task automatic test_reg_limits();
   limit_case(REG_TRIM_AMP, 32'h0000_4600, 4'h2, 1, 32'h0001_45A1, "TRIM_AMP byte 1 merged beyond");
   limit_case(REG_TRIM_AMP, 32'h0000_0000, 4'h4, 0, 32'h0000_45A1, "TRIM_AMP byte 2 cleared");
   limit_case(REG_TRIM_AMP, 32'h0002_0000, 4'h4, 1, 32'h0000_45A1, "TRIM_AMP byte 2 merged beyond");
-  limit_case(REG_TRIM_AMP, 32'h00FD_0000, 4'h4, 0, 32'h0001_45A1,
+  limit_case(REG_TRIM_AMP, 32'h00FD_0000, 4'h4, 1, 32'h0000_45A1,
              "TRIM_AMP byte 2 with upper bits set");
+  limit_case(REG_TRIM_AMP, 32'h0001_0000, 4'h4, 0, 32'h0001_45A1, "TRIM_AMP byte 2 merged below");
   limit_case(REG_TRIM_AMP, 32'h0000_00A2, 4'h1, 0, 32'h0001_45A2, "TRIM_AMP byte 0 to the limit");
-  limit_case(REG_TRIM_AMP, 32'hFF00_0000, 4'h8, 0, 32'h0001_45A2, "TRIM_AMP byte 3 alone");
+  limit_case(REG_TRIM_AMP, 32'hFF00_0000, 4'h8, 1, 32'h0001_45A2, "TRIM_AMP byte 3 alone");
 
-  // MSIGMA, 5:0, the bits above the field ignored
-  limit_case(REG_MSIGMA, 32'hFFFF_FFC9, 4'hF, 0, 32'h0000_0009, "MSIGMA 9 with upper bits set");
-  limit_case(REG_MSIGMA, 32'h0000_0107, 4'hF, 0, 32'h0000_0007, "MSIGMA 7 with bit 8 set");
-  limit_case(REG_MSIGMA, 32'hFFFF_FFC8, 4'hF, 1, 32'h0000_0007, "MSIGMA 8 with upper bits set");
-  limit_case(REG_MSIGMA, 32'h0000_0B00, 4'h2, 0, 32'h0000_0007, "MSIGMA byte 1 alone");
+  // MSIGMA, 5:0, a bit above the field makes the word illegal
+  limit_case(REG_MSIGMA, 32'hFFFF_FFC9, 4'hF, 1, 32'h0000_0007, "MSIGMA 9 with upper bits set");
+  limit_case(REG_MSIGMA, 32'h0000_0047, 4'hF, 1, 32'h0000_0007, "MSIGMA 71");
+  limit_case(REG_MSIGMA, 32'hFFFF_FF09, 4'h1, 0, 32'h0000_0009, "MSIGMA byte 0 alone");
+  limit_case(REG_MSIGMA, 32'h0000_0B00, 4'h2, 1, 32'h0000_0009, "MSIGMA byte 1 alone");
+  limit_case(REG_MSIGMA, 32'h0000_0007, 4'hF, 0, 32'h0000_0007, "MSIGMA back to 7");
 
   // Largest legal TRIM_AMP at the band edge, recommended guard settings
   guard_settings();

@@ -40,7 +40,7 @@ TUSER_REJECT = 1 << 34
 LEGAL = 0x34000000
 NEAR_NYQUIST = 0x7D000000
 
-# Largest legal field values, Interface Specification, section 6.1
+# Largest legal merged words, Interface Specification, section 6.1
 MU_LIMIT = 0x1FFFF
 TRIM_AMP_LIMIT = 0x145A2
 
@@ -168,10 +168,13 @@ LIMIT_CASES = [
     (REG_MU, 0x10000, 0x3FFFF, 0xF, 1, 0x10000),
     (REG_MU, 0x10000, 0x22000, 0xF, 1, 0x10000),
     (REG_MU, 0x10000, 0x00000, 0xF, 0, 0x00000),
-    # MU bits above the field
-    (REG_MU, 0x10000, 0xFFFC0000 | MU_LIMIT, 0xF, 0, MU_LIMIT),
+    # MU bits above the field make the word illegal
+    (REG_MU, 0x10000, 0xFFFC0000 | MU_LIMIT, 0xF, 1, 0x10000),
     (REG_MU, 0x10000, 0xFFFC0000 | (MU_LIMIT + 1), 0xF, 1, 0x10000),
-    (REG_MU, 0x10000, 0x00FD0000, 0x4, 0, 0x10000),
+    (REG_MU, 0x10000, 0x00040000, 0xF, 1, 0x10000),
+    (REG_MU, 0x10000, 0x00FD0000, 0x4, 1, 0x10000),
+    (REG_MU, 0x10000, 0x01000000, 0x8, 1, 0x10000),
+    (REG_MU, 0x10000, 0xFF000000, 0x7, 0, 0x00000),
     # MU strobes merged with the value held
     (REG_MU, 0x0FFFF, 0x00010000, 0x4, 0, MU_LIMIT),
     (REG_MU, MU_LIMIT, 0x00020000, 0x4, 1, MU_LIMIT),
@@ -183,8 +186,8 @@ LIMIT_CASES = [
     (REG_TRIM_AMP, 0x08000, TRIM_AMP_LIMIT + 1, 0xF, 1, 0x08000),
     (REG_TRIM_AMP, 0x08000, 0x145A6, 0xF, 1, 0x08000),
     (REG_TRIM_AMP, 0x08000, 0x3FFFF, 0xF, 1, 0x08000),
-    # TRIM_AMP bits above the field
-    (REG_TRIM_AMP, 0x08000, 0xFFFC0000 | TRIM_AMP_LIMIT, 0xF, 0, TRIM_AMP_LIMIT),
+    # TRIM_AMP bits above the field make the word illegal
+    (REG_TRIM_AMP, 0x08000, 0xFFFC0000 | TRIM_AMP_LIMIT, 0xF, 1, 0x08000),
     (REG_TRIM_AMP, 0x08000, 0xFFFC0000 | (TRIM_AMP_LIMIT + 1), 0xF, 1, 0x08000),
     # TRIM_AMP strobes merged with the value held
     (REG_TRIM_AMP, TRIM_AMP_LIMIT, 0x000000A3, 0x1, 1, TRIM_AMP_LIMIT),
@@ -192,12 +195,14 @@ LIMIT_CASES = [
     (REG_TRIM_AMP, TRIM_AMP_LIMIT, 0x00004600, 0x2, 1, TRIM_AMP_LIMIT),
     (REG_TRIM_AMP, 0x045A2, 0x00010000, 0x4, 0, TRIM_AMP_LIMIT),
     (REG_TRIM_AMP, 0x045A3, 0x00010000, 0x4, 1, 0x045A3),
-    (REG_TRIM_AMP, 0x045A2, 0x00FD0000, 0x4, 0, TRIM_AMP_LIMIT),
+    (REG_TRIM_AMP, 0x045A2, 0x00FD0000, 0x4, 1, 0x045A2),
     (REG_TRIM_AMP, 0x045A2, 0x00020000, 0x4, 1, 0x045A2),
-    (REG_TRIM_AMP, TRIM_AMP_LIMIT, 0xFF000000, 0x8, 0, TRIM_AMP_LIMIT),
-    # MSIGMA bits above the field
-    (REG_MSIGMA, 0x07, 0xFFFFFFC9, 0xF, 0, 0x09),
-    (REG_MSIGMA, 0x07, 0x00000B00, 0x2, 0, 0x07),
+    (REG_TRIM_AMP, TRIM_AMP_LIMIT, 0xFF000000, 0x8, 1, TRIM_AMP_LIMIT),
+    # MSIGMA bits above the field make the word illegal
+    (REG_MSIGMA, 0x07, 0xFFFFFFC9, 0xF, 1, 0x07),
+    (REG_MSIGMA, 0x07, 0x00000B00, 0x2, 1, 0x07),
+    (REG_MSIGMA, 0x07, 0x00000047, 0xF, 1, 0x07),
+    (REG_MSIGMA, 0x07, 0x00000009, 0x1, 0, 0x09),
     (REG_MSIGMA, 0x07, 0xFFFFFFC8, 0xF, 1, 0x07),
     (REG_MSIGMA, 0x07, 0x00000041, 0xF, 1, 0x07),
 ]
@@ -213,13 +218,13 @@ def test_write_limit(addr, held, word, strobe, error, after):
                           REG_MSIGMA: "msigma"}[addr]] == after
 
 
-def independent_limit(addr, field):
-    """The limits of the specification's table, from the field value alone."""
+def independent_limit(addr, word):
+    """The limits of the specification's table, on the whole merged word."""
     if addr == REG_MU:
-        return field < 0x20000
+        return word < 0x20000
     if addr == REG_TRIM_AMP:
-        return field <= 0x145A2
-    return field % 2 == 1 and 7 <= field <= 63
+        return word <= 0x145A2
+    return word % 2 == 1 and 7 <= word <= 63
 
 
 @pytest.mark.parametrize("addr,width", [(REG_MU, 18), (REG_TRIM_AMP, 18), (REG_MSIGMA, 6)])
@@ -230,10 +235,10 @@ def test_write_limits_at_random_words(addr, width):
     for word, strobe in zip(rng.integers(0, 1 << 32, 4000, dtype=np.uint64).tolist(),
                             rng.integers(0, 16, 4000).tolist()):
         mask = fr.strobe_mask(strobe)
-        field = ((held & ~mask) | (word & mask)) & ((1 << width) - 1)
-        legal = independent_limit(addr, field)
+        merged = (held & ~mask) | (word & mask)
+        legal = independent_limit(addr, merged)
         assert regs.write(addr, word, strobe) == (int(not legal), 0)
-        held = field if legal else held
+        held = merged & ((1 << width) - 1) if legal else held
         assert regs.read(addr, None) == (held, 0)
 
 
@@ -244,7 +249,7 @@ def test_refused_writes_through_the_timeline():
               (REG_MU, 0x00020000, 0x4), (REG_MU, 0xFFFDFFFF, 0xF),
               (REG_TRIM_AMP, TRIM_AMP_LIMIT, 0xF), (REG_TRIM_AMP, TRIM_AMP_LIMIT + 1, 0xF),
               (REG_TRIM_AMP, 0x000000A3, 0x1), (REG_TRIM_AMP, 0x3FFFF, 0xF)]
-    expected = [(0, MU_LIMIT), (1, MU_LIMIT), (1, MU_LIMIT), (0, MU_LIMIT),
+    expected = [(0, MU_LIMIT), (1, MU_LIMIT), (1, MU_LIMIT), (1, MU_LIMIT),
                 (0, TRIM_AMP_LIMIT), (1, TRIM_AMP_LIMIT), (1, TRIM_AMP_LIMIT),
                 (1, TRIM_AMP_LIMIT)]
     script = {}

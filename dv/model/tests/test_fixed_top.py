@@ -751,7 +751,7 @@ def test_timer_and_model_change_commits():
 def test_byte_strobes_on_cmd_irq_and_msigma():
     # TREADY low in cycle 200 leaves two beats held. CMD.DISCARD without its
     # byte strobe does nothing, with it discards one beat. The MSIGMA limit
-    # takes the merged word with the bits above the 6-bit field ignored.
+    # takes the whole merged word.
     script = {250: ("W", REG_CMD, 1 << 1, 0x2), 254: ("Q", REG_CNT_OVERFLOW),
               256: ("W", REG_CMD, 1 << 1, 0x1), 260: ("Q", REG_CNT_OVERFLOW),
               262: ("Q", REG_IRQ_STATUS), 264: ("W", REG_IRQ_STATUS, 1, 0x0),
@@ -775,7 +775,7 @@ def test_byte_strobes_on_cmd_irq_and_msigma():
                      274: (7, 0), 278: (0x0B, 0), 280: (0, 0), 282: (0, 1), 286: (0, 1),
                      290: (0x0B, 0)}
     errors = {cycle: observed.errors[cycle] for cycle in script if script[cycle][0] == "W"}
-    assert errors == {250: 0, 256: 0, 264: 0, 268: 0, 272: 0, 276: 0, 284: 1, 288: 1}
+    assert errors == {250: 0, 256: 0, 264: 0, 268: 0, 272: 1, 276: 0, 284: 1, 288: 1}
 
 
 def test_off_mode_commit_loads_estimator_and_clamps():

@@ -222,7 +222,7 @@ def test_write_limits_follow_the_model(tmp_path, name):
     assert limit == getattr(fr, f"{name}_MAX") == SPEC_LIMITS[name]
     assert limit & printed[f"MK_TIADC_{name}_MASK"] == limit
     addr = getattr(fr, f"REG_{name}")
-    for value, error in ((limit, 0), (limit + 1, 1), (limit | 0xFFFC0000, 0),
+    for value, error in ((limit, 0), (limit + 1, 1), (limit | 0xFFFC0000, 1),
                          ((limit + 1) | 0xFFFC0000, 1)):
         regs = fr.RegisterFile()
         assert regs.write(addr, value, 0xF) == (error, 0), hex(value)

@@ -720,10 +720,7 @@ def read_roles():
                 if row.source == "top":
                     raise GateError(f"{unit}.{row.port}: a valid held low after reset names "
                                     f"the unit output whose run checks the hold")
-                module, pin = top_producer(unit, row.port)
-                if row.source != f"{module}.{pin}{row.target()[len(row.port):]}":
-                    raise GateError(f"{unit}.{row.port}: held low, but {runner.rel(TOP_RTL)} "
-                                    f"drives it from {module}.{pin}, not {row.source}")
+                check_producer(unit, row)
             if row.source in (None, "top"):
                 continue
             source = re.fullmatch(r"(\w+)\.(\w+(?:\[\d+(?::\d+)?\])?)", row.source)
@@ -745,23 +742,48 @@ TOP_PIN = re.compile(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)")
 RTL_OUTPUT = re.compile(r"^\s*output\s+(?:wire|reg)?\s*(?:signed\s*)?(?:\[[^\]]*\]\s*)?(\w+)\s*;", re.M)
 
 
-def top_producer(unit, port):
-    """(module, port) of mk_top whose output drives the input port of unit in rtl/mk_top.v."""
+def top_producers(unit, port):
+    """[(module, port) or None] driving the input port of each instance of unit in mk_top.
+
+    An entry is None where not exactly one unit output drives the net.
+    """
     instances = [(module, dict(TOP_PIN.findall(body)))
                  for module, _, body in TOP_INSTANCE.findall(TOP_RTL.read_text())]
-    consumers = [pins for module, pins in instances if module == unit]
-    if len(consumers) != 1 or port not in consumers[0]:
-        raise GateError(f"{unit}.{port}: no single connection in {runner.rel(TOP_RTL)}")
-    net = consumers[0][port]
-    drivers = []
-    for module, pins in instances:
-        outputs = set(RTL_OUTPUT.findall((ROOT / f"rtl/{module}.v").read_text()))
-        drivers += [(module, pin) for pin, expression in pins.items()
-                    if expression == net and pin in outputs]
-    if len(drivers) != 1:
-        raise GateError(f"{unit}.{port}: {len(drivers)} unit outputs drive {net} in "
-                        f"{runner.rel(TOP_RTL)}")
-    return drivers[0]
+    consumers = [pins for module, pins in instances if module == unit and port in pins]
+    if not consumers:
+        raise GateError(f"{unit}.{port}: no connection in {runner.rel(TOP_RTL)}")
+    producers = []
+    for net in (pins[port] for pins in consumers):
+        drivers = []
+        for module, pins in instances:
+            outputs = set(RTL_OUTPUT.findall((ROOT / f"rtl/{module}.v").read_text()))
+            drivers += [(module, pin) for pin, expression in pins.items()
+                        if expression == net and pin in outputs]
+        producers.append(drivers[0] if len(drivers) == 1 else None)
+    return producers
+
+
+def check_producer(unit, row):
+    """Refuse a held valid whose source is not the unit output that drives it in mk_top.
+
+    The stage has six instances and its netlist is that of stage 1, so a unit
+    with several instances takes the row when exactly one of them is driven
+    from the source it names.
+    """
+    suffix = row.target()[len(row.port):]
+    producers = top_producers(unit, row.port)
+    named = [p for p in producers if p and row.source == f"{p[0]}.{p[1]}{suffix}"]
+    if len(named) == 1:
+        return
+    where = f"{unit}.{row.port}: held low, but"
+    if len(producers) > 1:
+        raise GateError(f"{where} {len(named)} of {len(producers)} instances in "
+                        f"{runner.rel(TOP_RTL)} take it from {row.source}")
+    if producers[0] is None:
+        raise GateError(f"{where} no single unit output drives it in {runner.rel(TOP_RTL)}")
+    module, pin = producers[0]
+    raise GateError(f"{where} {runner.rel(TOP_RTL)} drives it from {module}.{pin}, "
+                    f"not {row.source}")
 
 
 def held_outputs(roles, unit):

@@ -1636,7 +1636,9 @@ def command_break(args):
             result, detail, seconds = reset_run(args, f"break_{name}", unit, scratch)
             if result == "PASS":
                 outcome = "MISSED"
-            elif re.search(r"unknown in cycle|returned unknown", detail):
+            # A held output without its reset fails the hold probe first, as
+            # not low, which is unknown there.
+            elif re.search(r"unknown in cycle|returned unknown| not low ", detail):
                 outcome = "found"
             else:
                 outcome = "NOT RUN"

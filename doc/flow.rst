@@ -697,11 +697,14 @@ lanes and phases, and ``mk_nlms`` takes ``fe_read_lane``, in every cycle.
 Each netlist runs with a reset of one clock edge, the hardest case, and of
 four. A valid from another unit is low in the first cycle after reset, or for N
 cycles with ``low <N>`` (``low 5`` on ``fe_slot_use``, ``low 0`` on
-``sched_slot_valid``, ``low 1`` on the other valids of ``mk_ingest``,
+``sched_slot_valid``, ``low 3`` on the tag valid of ``mk_ogcorr``, ``low 6``
+on that of ``mk_bweq``, ``low 1`` on the other valids of ``mk_ingest``,
 ``mk_guard`` and ``mk_nlms``), and the run of the producing unit fails when its
-output is high or unknown in those cycles. The tag valid bits from
-``mk_ogcorr``, the stage and ``mk_bweq`` have no ``low`` row, so their low
-first cycle is assumed. Before the first edge every reset flop and at least one
+output is high or unknown in those cycles. A row into the stage names the one
+instance that its source drives (stage 1). The tag valid bits from the stage
+into ``mk_bweq`` and ``mk_guard`` have no ``low`` row, so their low first
+cycle is assumed, and the hold of ``mk_bweq`` counts its own six reset stages
+only. Before the first edge every reset flop and at least one
 checked output must be unknown, and every reset flop must be known after reset.
 The checked outputs are sampled 2 ns before every edge for the unit's cycle
 count, which covers its depth, 256 quiet cycles and the mean wait for a
@@ -758,22 +761,27 @@ netlists take no held valid, ran before it.
    ``mk_ingest``       158          1,024   ``d6e63f4``         passed, 3 and 12 hold samples
    ``mk_calsched``     272          1,024   ``d6e63f4``         passed
    ``mk_axis_out``     68           1,024   ``d6e63f4``         passed
-   ``mk_ogcorr``       88           512     ``d6e63f4``         passed
+   ``mk_ogcorr``       88           512     ``14a9fe4``         passed, 3 and 6 hold samples
    ``mk_regs``         1,409        2,048   ``d6e63f4``         passed, 362 and 354 APB reads checked
-   ``mk_guard``        463          2,048   ``d6e63f4``         passed, 2 and 8 hold samples
+   ``mk_guard``        463          2,048   ``14a9fe4``         passed, 2 and 8 hold samples
    ``mk_farrow_est``   26           1,024   ``d6e63f4``         passed, 5 and 8 hold samples
    ``mk_nlms``         101          1,024   ``d6e63f4``         passed, 1 and 4 hold samples
    ``mk_pbank``        5,791        2,048   before ``d6e63f4``  passed, one and four edges in two runs
-   ``mk_bweq``         264          512     before ``d6e63f4``  passed
+   ``mk_bweq``         264          512     ``14a9fe4``         passed, 6 and 9 hold samples
    stage, own module   1,223        512     before ``d6e63f4``  passed
    glue of ``mk_top``  no cells     wiring  before ``d6e63f4``  passed, 16,498 unit input bits and 88 top-level control bits
    ==================  ===========  ======  ==================  ============================================================
 
 The hold check failed, as it must, on scratch port files that held
-``s_code_tag[0]`` low for 4 cycles, put ``low 1`` on ``sched_slot_valid`` or
-held ``fe_slot_use`` low for 1,024 cycles. The glue check was not run again
+``s_code_tag[0]`` low for 4 cycles, put ``low 1`` on ``sched_slot_valid``,
+held ``fe_slot_use`` low for 1,024 cycles, or held the tag valid of
+``mk_ogcorr`` for 4 cycles or that of ``mk_bweq`` for 8 (a hold of 7 passes,
+because the bench holds the input of ``mk_bweq`` low in its own first cycle).
+The netlists at ``14a9fe4`` are those of section 6.6 (``fec5e422c4``,
+``6e56c4359e`` and ``b8ac2f26bf``). The glue check was not run again
 with the held valids. Of the 13 removals of ``make gate-reset-break`` below, 10
-were found (seven units again at ``d6e63f4``). The three missed bits are
+were found (seven units again at ``d6e63f4``, and ``ogcorr_tag_valid`` and
+``bweq_window_valid`` at ``14a9fe4`` with their hold checks). The three missed bits are
 overwritten before they are first read, so they cannot reach a port
 (Merak-TIADC Known Issues, section 1).
 
@@ -785,11 +793,11 @@ overwritten before they are first read, so they cannot reach a port
    ``ingest_sticky``      ``ovr_sticky[0]`` of ``mk_ingest``            found, ``ovr_sticky`` unknown in cycle 0
    ``axis_offer``         ``offer_valid_reg`` of ``mk_axis_out``        found, ``m_axis_tvalid`` unknown in cycle 0
    ``regs_irq_status``    ``irq_status_reg[5]`` of ``mk_regs``          found, a read of ``IRQ_STATUS`` unknown
-   ``ogcorr_tag_valid``   ``m_x_tag[0]`` of ``mk_ogcorr``               found, ``m_x_tag`` unknown in cycle 0
+   ``ogcorr_tag_valid``   ``m_x_tag[0]`` of ``mk_ogcorr``               found, ``m_x_tag[0]`` not low in cycle 0
    ``calsched_fill``      ``fill_reg[5]`` of ``mk_calsched``            missed
    ``calsched_dist``      ``dist_reg[0]`` of ``mk_calsched``            found, ``cal_inject`` unknown in cycle 1
    ``farrow_pass_age``    ``pass_age_reg[8]`` of ``mk_farrow_est``      missed
-   ``bweq_window_valid``  ``valid_reg[0]`` of ``mk_bweq``               found, ``m_out_tag`` unknown in cycle 1, one edge
+   ``bweq_window_valid``  ``valid_reg[0]`` of ``mk_bweq``               found, ``m_out_tag[0]`` not low in cycle 1
    ``nlms_busy``          ``busy_reg[3]`` of ``mk_nlms``                found, ``inc_busy_skip`` unknown in cycle 25
    ``stage_tag_valid``    loop flop behind ``m_x_tag[0]`` of the stage  found, ``m_x_tag`` unknown in cycle 1, one edge
    ``guard_wdog_floor``   ``u_wdog.wd_floor[23]`` of ``mk_guard``       found, ``guard_floor`` unknown in cycle 0, one edge

@@ -272,16 +272,16 @@ are reported without failing it. The open items are listed in the table.
        Check Flow, section 10.4). The aGSI, Pass 1 and Pass 2 modules of the
        stage netlist ran only ``top.smoke`` and ``top.mode_change``, in which
        the timing model is in force and ``irq`` stays low.
-   * - The X-start check assumes a low first cycle for some tag valids
-     - The bench holds a valid from another unit low in the first cycle
-       after reset, and the run of the producing unit checks that hold only
-       where the row of the valid gives ``low <N>`` (Merak-TIADC Build and
-       Check Flow, section 10.3). The tag valid bits from ``mk_ogcorr`` into
-       the stage, from the stage into ``mk_bweq`` and ``mk_guard``, and from
-       ``mk_bweq`` into ``mk_guard`` have no such row. ``gate.py`` finds no
-       single stage instance in ``rtl/mk_top.v``, and the stage and
-       ``mk_bweq`` have not been run with the hold check, so the low first
-       cycle of these bits is assumed.
+   * - The X-start check assumes a low first cycle for the stage's tag
+       valids
+     - The bench holds a valid from another unit low after reset, and the
+       run of the producing unit checks that hold only where the row of the
+       valid gives ``low <N>`` (Merak-TIADC Build and Check Flow, section
+       10.3). The tag valid bits from the stage into ``mk_bweq`` and
+       ``mk_guard`` have no such row. Two come from stage 6, which has no
+       netlist, and the one into ``s_x_tag`` of ``mk_guard`` comes from
+       stage 1, whose netlist has not run with a hold check, so their low
+       first cycle is assumed.
    * - Stages 2 to 6 run in RTL in every gate-level run
      - ``make synth`` maps the stage for ``STAGE`` 1 only, so ``make gate``
        places stage netlist parts in stage 1 and keeps the other five stages

@@ -89,27 +89,23 @@ are reported without failing it. The open items are listed in the table.
        of section 10.2 is checked, so a ``REF_FREQ`` in the band with such a
        step (0, for example) updates with a regressor that has lost rank and
        raises no error.
-   * - A step size above 2 during acquisition is not caught
-     - In acquisition the watchdog is disarmed and only ``OUTLIER_CEIL``
-       applies, so a divergence that starts there is caught by neither rule
-       (Merak-TIADC Estimator, section 7.10).
+   * - The LMS step size is not checked against ``|g|^2``
+     - LMS is stable only while ``mu*|g|^2`` stays below 2 at every update,
+       and ``|g|^2`` depends on the reference and on ``TRIM_AMP``
+       (Merak-TIADC Estimator, section 10.3). ``MU`` is refused from 2 on,
+       so a smaller LMS step that still breaks the bound is not caught in
+       acquisition, and outside it only by the watchdog.
    * - Uncorrected offsets alone barely register at the out-of-band monitor
      - An offset pattern alternating at pi reads about 100 on ``OOB_POWER``
        against a threshold of 20,000, so the start-up reading of design
        review finding R10 does not hold at this monitor.
        ``top.guard_oob_startup`` uses an offset pattern at 0.875 pi.
-   * - ``TRIM_AMP`` is not checked against the reference terms
-     - In the timing model ``|G_2|`` reaches 3.14 at the edge of the design
-       band, so ``u_2`` saturates from ``TRIM_AMP`` 0x145A6 (1.272) at
-       ``REF_FREQ`` 0x6666_6666, and ``u_1`` and ``u_3`` from 0x1977F and
-       0x1874A. The rules of the Merak-TIADC Estimator, section 10.2, check
-       ``REF_FREQ`` only, so such a setting updates with saturated reference
-       terms and raises no error. With the trim matched to the tone this
-       needs more than 1.27 of full scale at the sub-ADC input, which stays
-       in range only for sub-ADC gains below 0.79. ``top.branch_ref_term_sat``
-       runs both cases against the model. No reference term of the
-       bandwidth model, and not ``u_0`` of the timing model, can saturate at
-       any legal setting (``dv/model/tests/test_reference_terms.py``).
+   * - The saturation of the reference terms is reached by no test
+     - ``TRIM_AMP`` is refused above 0x145A2, where no term ``u_l`` reaches
+       its limit in either model (``dv/model/tests/test_reference_terms.py``),
+       so the saturation of these terms in ``mk_farrow_est`` and the model is
+       no longer reached at the top level, and ``mk_farrow_est`` has no unit
+       testbench that could drive a larger amplitude.
    * - The top-level Msigma sweep covers two of its four change pairs at
        every residue
      - ``top.msigma_sweep`` runs 9 to 7 and 63 to 7 at every residue, and 7

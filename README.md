@@ -53,7 +53,9 @@ and the flow targets ASAP7 with the OpenROAD flow scripts.
   on register-file macros whose overflow discards the backlog, is counted and
   is flagged at resumption.
 - APB4 register file with counters and a level interrupt, read data selected
-  in the setup phase into a register, and a C register header
+  in the setup phase into a register, writes refused with `PSLVERR` beyond
+  the limits of `MSIGMA`, `MU` (below 2) and `TRIM_AMP` (no reference term
+  saturates), and a C register header
   (`include/mk_tiadc_regs.h`) that a model test checks against the register
   map of the model.
 

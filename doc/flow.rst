@@ -483,16 +483,14 @@ with three to eight threads on a shared machine, are upper bounds, and that of
    ``mk_cos_lookup``       ``mk_farrow_est``, 6.6 %  8,162      8,392   +119.0 ps  +95.6 ps  0    30 min, 4.8 GB       ``0952f7e``  met
    ``mk_nlms_loop``        ``mk_nlms``, 8.5 %        24,780     25,556  +96.9 ps   +23.9 ps  0    1 h 20 min, 7.3 GB   ``fdf5898``  met, second attempt
    ``mk_nlms_norm``        ``mk_nlms``, 18.6 %       54,252     57,726  +3.7 ps    +24.9 ps  0    1 h 29 min, 15.3 GB  ``0952f7e``  met
-   ``mk_gsi_pass1_slot2``  ``mk_gsi_stage``, 2.0 %   39,483     54,941  -190.2 ps  +35.3 ps  0    1 h 38 min, 12.6 GB  ``d666040``  missed setup, first attempt
+   ``mk_gsi_pass1_slot2``  ``mk_gsi_stage``, 2.0 %   39,483     43,566  +34.2 ps   +32.9 ps  0    57 min, 11.8 GB      ``6e8736c``  met, second attempt
    ======================  ========================  =========  ======  =========  ========  ===  ===================  ===========  ===========================
 
-The second attempt of ``mk_nlms_loop`` took the port budget of section 7.2.1.
-The first attempt of ``mk_gsi_pass1_slot2`` failed setup at 74 endpoints, all
-from the input ``s_lane`` at the 562.5 ps budget of ``syn/constraint.sdc``,
-while the stage netlist meets slot 2 with +111.5 ps. Against
-``syn/pnr/mk_gsi_pass1_slot2.sdc`` the routed database meets setup with
-+69.0 ps and hold with +35.3 ps, a check of the constraints and not a layout
-result. The two corners that fail no run are given below where reported.
+The second attempts of ``mk_nlms_loop`` and ``mk_gsi_pass1_slot2`` took the
+port budget of section 7.2.1, and the second ``mk_gsi_pass1_slot2`` ran with
+four threads. Its first attempt failed setup at 74 endpoints, all from the
+input ``s_lane`` at the 562.5 ps budget of ``syn/constraint.sdc``, while the
+stage netlist meets slot 2 with +111.5 ps. The two corners that fail no run are given below where reported.
 
 .. table:: Setup at the fast corner and hold at the slow corner
 
@@ -508,7 +506,7 @@ result. The two corners that fail no run are given below where reported.
    ``mk_cos_lookup``       +682.0 ps   +112.2 ps
    ``mk_nlms_loop``        +910.1 ps   +30.2 ps
    ``mk_nlms_norm``        +739.6 ps   +54.0 ps
-   ``mk_gsi_pass1_slot2``  +592.1 ps   +48.6 ps
+   ``mk_gsi_pass1_slot2``  +842.7 ps   +67.4 ps
    ======================  ==========  =========
 
 The attempts that gave no layout are listed below, one line each. The cause of
@@ -527,6 +525,8 @@ the ``DRT-0255`` stops at ``mk_axis_out`` has not been found.
    ``mk_axis_out``, third    RTL of ``388a75c``      ``DRT-0255`` on 9 nets at two macros, 1,074 hold buffers, 40 %, 2 um halo
    ``mk_axis_out``, fourth   RTL of ``388a75c``      ``DRT-0255`` on 5 nets at one macro, 1,197 hold buffers, 30 %, 6 um halo
    ``mk_nlms_loop``, first   ``0952f7e``             setup -261.2 ps at 70 output ports under the 30 % budget between units
+   Pass 1 slot 2, first      ``d666040``             setup -190.2 ps at 74 endpoints from ``s_lane`` under the budget between
+                                                     units, hold +35.3 ps, 0 DRC, 54,941 cells, 1 h 38 min, 12.6 GB
    ========================  ======================  =========================================================================
 
 7.5 Not Laid Out
@@ -541,7 +541,6 @@ The runs below have no complete layout.
    ======================  ======  ==========================================================
    ``mk_axis_out``         5,195   no layout after four attempts (section 7.4)
    ``mk_guard_wdog``       13,574  no result of the second attempt is kept
-   ``mk_gsi_pass1_slot2``  39,483  first attempt missed setup, second not run
    ``mk_guard_oob``        45,109  not run
    ``mk_gsi_pass2``        56,153  not run
    ``mk_gsi_pass1``        59,867  not run

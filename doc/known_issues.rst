@@ -223,17 +223,6 @@ are reported without failing it. The open items are listed in the table.
        run. ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no
        run as whole units, and their logic outside the laid-out modules has
        no layout (section 7.5).
-   * - Pass 1 slot 2 misses setup at its input ports
-     - The first layout attempt (``make pnr-unit RUN=mk_gsi_pass1_slot2``)
-       routed every net with no violation and met hold, and failed setup at
-       the slow corner at 74 endpoints, worst -190.2 ps, every one on a path
-       from the input port ``s_lane``, which takes the 30 % input budget of
-       ``syn/constraint.sdc``. Against the port budget that ``make
-       pnr-budget`` takes from the stage netlist
-       (``syn/pnr/mk_gsi_pass1_slot2.sdc``) the routed database meets setup
-       with +69.0 ps and hold with +35.3 ps. This is a check of the
-       constraints, and the second attempt has not been made (Merak-TIADC
-       Build and Check Flow, sections 7.2.1 and 7.4).
    * - Whole-unit runs take their input hold budget from the ideal clock edge
      - ``syn/constraint.sdc`` gives every input of a unit a minimum delay of
        5 % from the ideal edge, while the clock tree reaches the registers of

@@ -274,7 +274,9 @@ synth-stage-netlist`` and ``make synth-glue-netlist`` on a clone of commit
 ``0952f7e`` (RTL as at ``de623b8``). The stage and glue were timed by ``make
 synth-stage-sta``, ``make synth-stage-hold`` and ``make synth-glue-sta`` on
 commit ``d666040`` (same ``rtl/``, ``include/`` and ``syn/``) with every digest
-checked. These are the netlists of section 10.4.
+checked. ``mk_regs`` was synthesized again on its write limits at commit
+``2ab3d29`` (the ``rtl/`` of ``cd3b016``).
+These are the netlists of section 10.4.
 
 .. table:: Netlists of the present RTL, clock 1875 ps
 
@@ -286,7 +288,7 @@ checked. These are the netlists of section 10.4.
    ``mk_farrow_est``   ``fad4ba7928``  123,955    +2.5 ps     +36.7 ps              10 min 49 s, 0.6 GB
    ``mk_pbank``        ``a6847b85a1``  67,416     +58.5 ps    +36.7 ps              3 min 50 s, 0.4 GB
    ``mk_guard``        ``b8ac2f26bf``  65,271     +92.2 ps    +36.7 ps              4 min 38 s, 0.5 GB
-   ``mk_regs``         ``46ca5c70a4``  29,496     +716.5 ps   +52.0 ps              89 s, 0.3 GB
+   ``mk_regs``         ``4067d20929``  29,224     +716.0 ps   +47.4 ps              2 min 23 s, 0.3 GB
    ``mk_ogcorr``       ``fec5e422c4``  29,157     +333.8 ps   +48.3 ps              165 s, 0.2 GB
    ``mk_calsched``     ``a717c0f965``  10,000     +91.3 ps    +1.4 ps               65 s, 0.2 GB
    ``mk_axis_out``     ``2772090bd9``  5,195      +399.4 ps   -1.4 ps, 294 failing  26 s, 0.2 GB
@@ -744,6 +746,8 @@ and "exact" means that every record matched the model (3,215, 3,110, 11,545 and
    ``stage.pass2``                             94,155   4.4 GB  not run     two exact         stage ``c36e7e5343``
    ==========================================  =======  ======  ==========  ================  ==========================================
 
+The ``mk_regs`` netlist of the write limits (``4067d20929``, 29,224 cells)
+ran the four tests at commit ``2ab3d29``, exact, with a peak of 2.8 GB.
 ``irq`` is high in 2,089 of the 2,455 cycles of ``top.apb_read_timing`` and low
 in the other tests, so the kept aGSI, Pass 1 and Pass 2 modules ran with
 ``irq`` low only. ``top.soak`` (22,331 records) is the one test that sets the
@@ -761,7 +765,7 @@ netlists take no held valid, ran before it.
    ``mk_calsched``     272          1,024   ``d6e63f4``         passed
    ``mk_axis_out``     68           1,024   ``d6e63f4``         passed
    ``mk_ogcorr``       88           512     ``14a9fe4``         passed, 3 and 6 hold samples
-   ``mk_regs``         1,409        2,048   ``d6e63f4``         passed, 362 and 354 APB reads checked
+   ``mk_regs``         998          2,048   ``2ab3d29``         passed, 362 and 354 APB reads checked
    ``mk_guard``        463          2,048   ``14a9fe4``         passed, 2 and 8 hold samples
    ``mk_farrow_est``   26           1,024   ``d6e63f4``         passed, 5 and 8 hold samples
    ``mk_nlms``         101          1,024   ``d6e63f4``         passed, 1 and 4 hold samples
@@ -771,7 +775,9 @@ netlists take no held valid, ran before it.
    glue of ``mk_top``  no cells     wiring  before ``d6e63f4``  passed, 16,498 unit input bits and 88 top-level control bits
    ==================  ===========  ======  ==================  ============================================================
 
-The hold check failed, as it must, on scratch port files that held
+The reset flops are those with a reset gate in front of D, so their count
+depends on the mapping (1,409 in the ``mk_regs`` netlist ``46ca5c70a4``,
+998 in ``4067d20929`` with the same 1,997 flops). The hold check failed, as it must, on scratch port files that held
 ``s_code_tag[0]`` low for 4 cycles, put ``low 1`` on ``sched_slot_valid``,
 held ``fe_slot_use`` low for 1,024 cycles, or held the tag valid of
 ``mk_ogcorr`` for 4 cycles or that of ``mk_bweq`` for 8 (a hold of 7 passes,

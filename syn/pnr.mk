@@ -8,9 +8,9 @@
 # Runs
 # -----------------------------------------------------------------------------
 # A run named after a unit lays out the whole unit from rtl/<unit>.f with
-# syn/config.mk, or with its own config in syn/pnr/ where its floorplan
-# differs. A run with a config of its own in syn/pnr/ lays out a unit at
-# reduced parameters or a kept sub-module, and that config includes
+# syn/config.mk, or with its own config in syn/pnr/ where its floorplan or
+# port budget differs. A run with a config of its own in syn/pnr/ lays out a
+# unit at reduced parameters or a kept sub-module, and that config includes
 # syn/config.mk and names the unit, its cells and the copies of the module
 # (PNR_UNIT, PNR_UNIT_CELLS, PNR_COPIES). Runs go one after the other to bound
 # the memory.

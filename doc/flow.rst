@@ -442,6 +442,19 @@ below. The Pass 2 outputs take the figures of all 16 lanes (in parentheses).
    ``mk_gsi_pass2``        ``m_x``, ``m_clip``      109.7 ps (128.8 ps)  178.8 ps   20.3 ps (20.0 ps)  20.0 ps   output select and tag
    ======================  =======================  ===================  =========  =================  ========  ==============================
 
+The whole-unit runs of ``mk_guard`` and ``mk_pbank`` keep the budgets of
+``syn/constraint.sdc``, but their SDCs (``syn/pnr/mk_guard.sdc`` and
+``syn/pnr/mk_pbank.sdc``) set every port delay again from the clock pin of one
+register of the unit (``u_oob.data_reg[1][0]`` and ``bank_a_g[0]``). In
+``mk_top`` the registers on the far side of these ports hang on the same tree
+and are clocked about as late as those of the unit (250 to 440 ps in these
+units), so a minimum delay from the ideal edge would ask for that whole
+insertion delay as hold buffers on every input path. Before the clock tree the
+pin is at the ideal edge. The setup check takes the late arrival at the
+reference pin without reconvergence credit, which costs up to about 23 ps at
+the slow corner. Each SDC stops the flow when the netlist has no such
+register.
+
 7.3 Checks
 ----------
 
@@ -486,11 +499,12 @@ with three to eight threads on a shared machine, are upper bounds, and that of
    ``mk_nlms_loop``        ``mk_nlms``, 8.5 %        24,780     25,556  +96.9 ps   +23.9 ps  0    1 h 20 min, 7.3 GB   ``fdf5898``  met, second attempt
    ``mk_nlms_norm``        ``mk_nlms``, 18.6 %       54,252     57,726  +3.7 ps    +24.9 ps  0    1 h 29 min, 15.3 GB  ``0952f7e``  met
    ``mk_gsi_pass1_slot2``  ``mk_gsi_stage``, 2.0 %   39,483     43,566  +34.2 ps   +32.9 ps  0    57 min, 11.8 GB      ``6e8736c``  met, second attempt
+   ``mk_gsi_pass2``        ``mk_gsi_stage``, 2.8 %   56,404     57,830  +52.3 ps   +45.2 ps  0    49 min, 15.6 GB      ``6e8736c``  met
    ======================  ========================  =========  ======  =========  ========  ===  ===================  ===========  ===========================
 
-The second attempts of ``mk_nlms_loop`` and ``mk_gsi_pass1_slot2`` took the
-port budget of section 7.2.1, and the second ``mk_gsi_pass1_slot2`` ran with
-four threads. Its first attempt failed setup at 74 endpoints, all from the
+The second attempts of ``mk_nlms_loop`` and ``mk_gsi_pass1_slot2`` and the
+run of ``mk_gsi_pass2`` took the port budget of section 7.2.1, and the stage
+runs at ``6e8736c`` had four threads each, one after the other. Its first attempt failed setup at 74 endpoints, all from the
 input ``s_lane`` at the 562.5 ps budget of ``syn/constraint.sdc``, while the
 stage netlist meets slot 2 with +111.5 ps. The two corners that fail no run are given below where reported.
 
@@ -509,6 +523,7 @@ stage netlist meets slot 2 with +111.5 ps. The two corners that fail no run are 
    ``mk_nlms_loop``        +910.1 ps   +30.2 ps
    ``mk_nlms_norm``        +739.6 ps   +54.0 ps
    ``mk_gsi_pass1_slot2``  +842.7 ps   +67.4 ps
+   ``mk_gsi_pass2``        +792.8 ps   +40.8 ps
    ======================  ==========  =========
 
 The attempts that gave no layout are listed below, one line each. The cause of
@@ -544,25 +559,45 @@ The runs below have no complete layout.
    ``mk_axis_out``         5,195   no layout after four attempts (section 7.4)
    ``mk_guard_wdog``       13,574  no result of the second attempt is kept
    ``mk_guard_oob``        45,109  not run
-   ``mk_gsi_pass2``        56,153  not run
    ``mk_gsi_pass1``        59,867  not run
-   ``mk_guard``            65,271  run to global routing only, setup and hold not met
-   ``mk_pbank``            67,416  not started
+   ``mk_guard``            65,271  run to global routing only, setup -35.8 ps
+   ``mk_pbank``            67,416  run to global routing only, setup -83.8 ps
    ``mk_gsi_agsi``         96,707  not run, above the 70,000 cells that detailed routing fits
    glue of ``mk_top``      0       instances and wires only, nothing to place
    ======================  ======  ==========================================================
 
 Detailed routing needs about 0.28 MB per cell (15.3 GB for ``mk_nlms_norm`` at
 57,726 cells), so ``mk_gsi_pass1`` and ``mk_gsi_pass2`` must each run alone.
-Whole ``mk_guard`` was run to global routing (``grt``) at commit ``de2e53c``.
-Its inputs take the 5 % minimum delay from the ideal clock edge while the tree
-clocks its registers late (data from ``oob_data`` arrives at 176 ps and is
-required at 307 ps at the fast corner), so the clock tree step inserted 18,657
-hold buffers and stopped its repair at -182.4 ps. After global routing it has
-19,530 hold buffers and 89,513 cells against 65,271 and misses setup by 15.4 ps
-and hold by 15.2 ps, and detailed routing would need about 25 GB, more than the
-machine has. The whole-unit runs need the minimum input delays of section 7.2.1
-before ``mk_guard`` and ``mk_pbank`` go on.
+The whole ``mk_guard`` and ``mk_pbank`` were run up to and including global
+routing (``grt``) with the SDCs of section 7.2.1 at commit ``2aa7d3e``, two
+threads each, side by side. The table gives their state. Slack after the clock
+tree step is read with placement parasitics, and after global routing from the
+flow's report of the step. Hold buffers are the cells named ``hold<N>``.
+
+.. table:: Whole mk_guard and mk_pbank up to global routing, clock 1875 ps
+
+   ================================  =================================  ============================
+   Figure                            ``mk_guard``                       ``mk_pbank``
+   ================================  =================================  ============================
+   Cells, synthesis and after grt    65,271 and 69,988                  67,416 and 80,428
+   Hold buffers after the tree       0                                  12
+   Setup WC and hold BC, tree        -5.1 ps (20 endpoints), +16.6 ps   -42.7 ps (9), +0.3 ps
+   Setup WC and hold BC, grt         -35.8 ps (885), +25.4 ps           -83.8 ps (13), +12.3 ps
+   Clock tree and grt steps          15 min 39 s and 27 min 44 s        5 min 34 s and 20 min 45 s
+   Peak memory up to grt             1.82 GB                            2.18 GB
+   Detailed routing, estimated       19.6 GB                            22.5 GB
+   ================================  =================================  ============================
+
+Global routing found no overflow in either unit, and pin placement put the
+10,817 pins of ``mk_pbank`` into 14,820 slots on a die of 179.3 um. Nearly
+every failing setup path of ``mk_guard`` starts at ``nl_test_error`` and runs
+through the outlier test of ``mk_guard_resid`` into the load enable of the
+watchdog registers (about 1.68 ns of logic), and those of ``mk_pbank`` run
+between registers of the unit, most from ``target_reg`` through the mean sums.
+Read against ``syn/constraint.sdc``, the same clock-tree databases miss hold by
+202.9 ps (``mk_guard``, 2,471 endpoints, the earlier run at ``de2e53c`` got
+18,657 hold buffers) and 159.8 ps (``mk_pbank``). Detailed routing has not
+been run on either, and each must run alone at an estimated 0.28 MB per cell.
 
 8. Mutation Testing
 ===================

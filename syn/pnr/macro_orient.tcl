@@ -1,5 +1,5 @@
 # =============================================================================
-# macro_orient.tcl : turn macro clock pins towards the core
+# macro_orient.tcl : macro flips towards the core, pins on tracks
 # =============================================================================
 # Sourced by the flow after macro placement. The register-file macros have
 # every pin on one vertical edge with the clock pins at its top end, and the
@@ -7,12 +7,21 @@
 # the halo and far from any site for a clock buffer. Each macro is given the
 # flip of its own footprint (R0, MY, MX, R180) that brings its clock pins
 # closest to the core centre, so the clock tree reaches them with a short
-# wire. Nothing else moves.
+# wire.
 #
 # A channel narrower than the macro (two halos between neighbours) takes the
 # pins of one macro only, because the pins of two macros facing each other
 # across it cannot all be routed out. A macro whose best flip would face a
 # channel already taken gets its next best flip.
+#
+# The macro placer puts the M4 pins on their tracks in y for the orientation
+# that it chose, and a flip in y moves them 0.008 um off, because the macro
+# height is not a multiple of the track pitch. It leaves the pins off the M5
+# tracks in x. Off-track pins leave the detailed router without a path to
+# some of them (DRT-0255). Each macro is therefore moved by less than one
+# pitch after its flip, so that every signal pin centre lies on a track of
+# its own layer and on a track of the routing layer above, which carries the
+# via into it.
 
 # pin_side: the vertical edge that holds the clock pins, left or right, with
 # their mean distance from a point, or an empty list without clock pins
@@ -74,6 +83,89 @@ proc channel { inst side macros core } {
   }
   set pair [lsort [list [$inst getName] $neighbour]]
   return [list [join $pair "|"] $width]
+}
+
+# track_shifts: the moves to the nearest preferred-direction track of a layer
+# below and above a coordinate, in database units
+#   block, layer  design block and routing layer
+#   coordinate    y for a horizontal layer, x for a vertical one
+proc track_shifts { block layer coordinate } {
+  set grid [$block findTrackGrid $layer]
+  if { $grid == "NULL" } {
+    return {0}
+  }
+  if { [$layer getDirection] == "HORIZONTAL" } {
+    set lines [lsort -integer [$grid getGridY]]
+  } else {
+    set lines [lsort -integer [$grid getGridX]]
+  }
+  set index [lsearch -sorted -integer -bisect $lines $coordinate]
+  set below [lindex $lines [expr { max($index, 0) }]]
+  set above [lindex $lines [expr { min($index + 1, [llength $lines] - 1) }]]
+  if { $below == $coordinate } {
+    return {0}
+  }
+  return [list [expr { $below - $coordinate }] [expr { $above - $coordinate }]]
+}
+
+# smallest_shift: the smallest of the moves that keeps a span inside the
+# core, or the smallest move if none does
+#   shifts        candidate moves
+#   low, high     span of the macro on one axis
+#   core_low/high span of the core on that axis
+proc smallest_shift { shifts low high core_low core_high } {
+  set ordered [lsort -command { apply {{a b} { expr { abs($a) - abs($b) }}} } $shifts]
+  foreach shift $ordered {
+    if { $low + $shift >= $core_low && $high + $shift <= $core_high } {
+      return $shift
+    }
+  }
+  return [lindex $ordered 0]
+}
+
+# snap_to_tracks: move a placed macro onto the tracks of its signal pins and
+# return the move in x and y, in database units
+#   block, inst   design block and macro
+#   core          core area box
+proc snap_to_tracks { block inst core } {
+  set pin {}
+  foreach iterm [$inst getITerms] {
+    set mterm [$iterm getMTerm]
+    if { [$mterm getSigType] ni {POWER GROUND} && [llength [$mterm getMPins]] > 0 } {
+      set pin $iterm
+      break
+    }
+  }
+  if { $pin == {} } {
+    return {0 0}
+  }
+
+  # Pin layer and the routing layer above it
+  set layer [[lindex [[lindex [[$pin getMTerm] getMPins] 0] getGeometry] 0] getTechLayer]
+  set upper [[$layer getTech] findRoutingLayer [expr { [$layer getRoutingLevel] + 1 }]]
+  set box [$pin getBBox]
+  set pin_x [expr { ([$box xMin] + [$box xMax]) / 2 }]
+  set pin_y [expr { ([$box yMin] + [$box yMax]) / 2 }]
+  set shifts_x {0}
+  set shifts_y {0}
+  if { [$layer getDirection] == "HORIZONTAL" } {
+    set shifts_y [track_shifts $block $layer $pin_y]
+    if { $upper != "NULL" } {
+      set shifts_x [track_shifts $block $upper $pin_x]
+    }
+  } else {
+    set shifts_x [track_shifts $block $layer $pin_x]
+    if { $upper != "NULL" } {
+      set shifts_y [track_shifts $block $upper $pin_y]
+    }
+  }
+
+  # Smallest move inside the core
+  set box [$inst getBBox]
+  set shift_x [smallest_shift $shifts_x [$box xMin] [$box xMax] [$core xMin] [$core xMax]]
+  set shift_y [smallest_shift $shifts_y [$box yMin] [$box yMax] [$core yMin] [$core yMax]]
+  $inst setLocation [expr { [$box xMin] + $shift_x }] [expr { [$box yMin] + $shift_y }]
+  return [list $shift_x $shift_y]
 }
 
 proc orient_macro_clock_pins { } {
@@ -145,8 +237,10 @@ proc orient_macro_clock_pins { } {
 
     $inst setOrient $best
     $inst setLocation $x $y
+    lassign [snap_to_tracks $block $inst $core] shift_x shift_y
     $inst setPlacementStatus $status
-    puts [format "Macro %s: %s to %s" [$inst getName] $start $best]
+    puts [format "Macro %s: %s to %s, moved by %d %d onto the pin tracks" \
+            [$inst getName] $start $best $shift_x $shift_y]
   }
 }
 

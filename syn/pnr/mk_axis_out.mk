@@ -13,9 +13,8 @@ PNR_COPIES             = 1
 
 # Macro channels
 # The hold repair places about 1,100 buffers on the write path, most of them
-# at the macro pins, and in the 4 um channels of a 2 um halo the router found
-# no path to the pins. The core is made larger and the halo wider so that
-# every pin edge has room for its buffers and escapes.
+# at the macro pins. The core is made larger and the halo wider so that every
+# pin edge has room for its buffers.
 export CORE_UTILIZATION = 30
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk

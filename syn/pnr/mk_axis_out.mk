@@ -12,10 +12,17 @@ PNR_UNIT_CELLS         = 5195
 PNR_COPIES             = 1
 
 # Macro channels
-# The hold repair places about 1,100 buffers on the write path, most of them
-# at the macro pins. The core is made larger and the halo wider so that every
-# pin edge has room for its buffers.
+# The hold repair places 1,100 to 1,300 buffers on the write path, most of
+# them at the macro pins. The core is made larger and the halo wider so that
+# every pin edge has room for its buffers.
 export CORE_UTILIZATION = 30
+
+# Hold margin
+# The last hold repair works on the wire estimate of global routing, and the
+# extracted wires of detailed routing leave the macro write-data pins a few
+# picoseconds worse (worst +1.3 ps before, -1.8 ps after). The repair
+# therefore aims 5 ps above zero.
+export HOLD_SLACK_MARGIN = 5
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 

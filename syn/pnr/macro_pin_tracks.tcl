@@ -1,11 +1,11 @@
 # =============================================================================
 # macro_pin_tracks.tcl : macro signal pins against the routing tracks
 # =============================================================================
-# Run as openroad -exit with ODB_FILE set to a database after macro placement.
-# Each signal pin centre of a macro is checked across the preferred direction
-# of its own layer and along it against the tracks of the routing layer above,
-# which carry the via into the pin. The script exits with 1 on any pin off a
-# track, and lists the distinct distances to the nearest track per macro.
+# ODB_FILE=<database> openroad -no_splash -exit syn/pnr/macro_pin_tracks.tcl
+#
+# A signal pin centre must lie on a track of its own layer and on a track of
+# the routing layer above, which carries the via into the pin. Any pin off a
+# track fails the check.
 
 read_db $::env(ODB_FILE)
 set block [ord::get_db_block]

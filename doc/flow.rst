@@ -332,9 +332,9 @@ the cells of their synthesis.
    ======================  =================  ======  ======  ==========================================================
    Run                     Unit               Cells   Share   Laid out
    ======================  =================  ======  ======  ==========================================================
-   ``mk_ingest``           ``mk_ingest``      4,673   100 %   whole unit
-   ``mk_axis_out``         ``mk_axis_out``    5,195   100 %   whole unit, two macros, own floorplan
-   ``mk_calsched``         ``mk_calsched``    9,809   100 %   whole unit, two macros
+   ``mk_ingest``           ``mk_ingest``      4,678   100 %   whole unit
+   ``mk_axis_out``         ``mk_axis_out``    5,195   100 %   whole unit, five macros, own floorplan
+   ``mk_calsched``         ``mk_calsched``    10,000  100 %   whole unit, two macros
    ``mk_ogcorr``           ``mk_ogcorr``      29,157  100 %   whole unit
    ``mk_regs``             ``mk_regs``        29,496  100 %   whole unit, own floorplan
    ``mk_guard``            ``mk_guard``       65,271  100 %   whole unit
@@ -354,8 +354,7 @@ the cells of their synthesis.
    ``mk_gsi_agsi``         ``mk_gsi_stage``   96,707  4.9 %   aGSI unit of stage 1 at three slots
    ======================  =================  ======  ======  ==========================================================
 
-``mk_ingest`` and ``mk_calsched`` are counted on their RTL before the reference
-configuration error. A module synthesized alone keeps logic that its unit
+A module synthesized alone keeps logic that its unit
 shares, so the shares of one unit need not add up.
 
 7.2 Kept and Reduced Modules
@@ -368,8 +367,23 @@ that the unit gives each. The register-file macros have a 2 um halo, and
 ``syn/pnr/macro_orient.tcl`` turns their clock pins towards the core, where a
 clock buffer can be placed. A channel narrower than a macro takes the pins of
 one macro only, because the router cannot bring out two pin edges facing across
-a 4 um channel. The runs below have a floorplan of their own (pin placement
-counts about 82 slots per micron of die edge one track apart).
+a 4 um channel. The signal pins of the macro are M4 squares at x = 0.012 um
+and y = 0.108 + 0.096k um from its origin, and the platform's M4 and M5 tracks
+lie at 0.012 + 0.048k um. The macro is 28.000 um high, so a flip about the x
+axis puts every pin 0.008 um off its M4 track, and the macro placer leaves the
+pins off the M5 tracks in every orientation. The router then finds no path to
+some of them (``DRT-0255``). After the flip the script therefore moves each
+macro by less than one pitch (24 nm at most) so that every signal pin centre
+lies on an M4 track in y and an M5 track in x, and
+``syn/pnr/macro_pin_tracks.tcl`` fails on a database with any pin off its track
+(``ODB_FILE=<database> openroad -no_splash -exit
+syn/pnr/macro_pin_tracks.tcl``). It found 0 pins off track on the databases of
+``mk_axis_out`` (1,040 pins) and ``mk_calsched`` (416) at ``146b180``. The last
+hold repair works on the wire estimate of global routing, and the extracted
+wires take 3 to 4 ps off the hold at the ``mk_axis_out`` macro write pins, so
+``syn/pnr/mk_axis_out.mk`` sets a repair margin of 5 ps
+(``HOLD_SLACK_MARGIN``). The runs below have a floorplan of their own (pin
+placement counts about 82 slots per micron of die edge one track apart).
 
 .. table:: Floorplans of their own
 
@@ -379,7 +393,7 @@ counts about 82 slots per micron of die edge one track apart).
    ``mk_regs``        20 % utilization, pins one track apart  9,208 port bits in 10,484 slots on a 128.7 um die edge
    ``mk_pbank``       30 % utilization, pins one track apart  10,817 port bits in about 14,800 slots, estimated
    ``mk_guard_wdog``  pins one track apart                    3,552 ports against 3,028 slots two tracks apart
-   ``mk_axis_out``    30 % utilization, 6 um macro halo       routing to the macro pins (section 7.4)
+   ``mk_axis_out``    30 % utilization, 6 um macro halo       five macros in a small die
    ``mk_cos_lookup``  25 %, density 0.45, cell padding        pin access of the cosine table
    =================  ======================================  ======================================================
 
@@ -479,17 +493,20 @@ have no layout. ``build/pnr/pnr_table.txt`` holds one line per run.
 The table gives every completed layout, one row per run, from ``make pnr-unit
 RUN=<run>`` at the commit of its row, and a new run adds its row of
 ``pnr_table.rst`` with the commit. Slack is taken after routing. The times,
-with three to eight threads on a shared machine, are upper bounds, and that of
-``mk_regs`` leaves out the metric reports (``SKIP_REPORT_METRICS=1``).
+with two to eight threads on a shared machine, are upper bounds, and that of
+``mk_regs`` leaves out the metric reports (``SKIP_REPORT_METRICS=1``). The runs
+at ``146b180`` and ``eefbaba`` had two threads each, one after the other, and
+``eefbaba`` changes only ``syn/pnr/mk_axis_out.mk`` from ``146b180``.
 
 .. table:: Layout per run, clock 1875 ps
 
    ======================  ========================  =========  ======  =========  ========  ===  ===================  ===========  ===========================
    Run                     Unit and share            Synthesis  Cells   Setup, WC  Hold, BC  DRC  Time, peak memory    Commit       Result
    ======================  ========================  =========  ======  =========  ========  ===  ===================  ===========  ===========================
-   ``mk_ingest``           whole                     4,673      6,688   +958.1 ps  +27.6 ps  0    58 min, 3.3 GB       ``5f61dff``  met
+   ``mk_ingest``           whole                     4,678      6,693   +986.3 ps  +28.5 ps  0    10 min, 2.5 GB       ``146b180``  met
+   ``mk_axis_out``         whole, five macros        5,195      8,986   +328.8 ps  +1.7 ps   0    24 min, 3.9 GB       ``eefbaba``  met, sixth attempt
    ``mk_ogcorr``           whole                     29,157     32,188  +174.6 ps  +39.2 ps  0    2 h 4 min, 9.5 GB    ``4942a30``  met
-   ``mk_calsched``         whole                     9,809      10,376  +163.7 ps  +2.2 ps   0    1 h 10 min, 9.1 GB   ``157ea5c``  met
+   ``mk_calsched``         whole, two macros         10,000     10,602  +99.4 ps   +13.5 ps  0    28 min, 3.8 GB       ``146b180``  met
    ``mk_regs``             whole                     29,496     39,227  +279.9 ps  +52.2 ps  0    1 h 20 min, 13.2 GB  ``0952f7e``  met
    ``mk_guard_resid``      ``mk_guard``, 8.9 %       5,650      6,311   +72.2 ps   +45.4 ps  0    1 h 1 min, 2.6 GB    ``157ea5c``  met
    ``mk_pbank_div``        ``mk_pbank``, 9.0 %       6,047      7,478   +688.0 ps  +28.5 ps  0    1 h 29 min, 3.2 GB   ``157ea5c``  met
@@ -513,7 +530,9 @@ stage netlist meets slot 2 with +111.5 ps. The two corners that fail no run are 
    ======================  ==========  =========
    Run                     Setup, BC   Hold, WC
    ======================  ==========  =========
-   ``mk_calsched``         +569.8 ps   +21.1 ps
+   ``mk_ingest``           +1167.7 ps  +19.4 ps
+   ``mk_axis_out``         +566.0 ps   +29.3 ps
+   ``mk_calsched``         +578.7 ps   +24.6 ps
    ``mk_regs``             +649.9 ps   +68.3 ps
    ``mk_guard_resid``      +618.0 ps   +13.0 ps
    ``mk_pbank_div``        +1045.4 ps  +31.9 ps
@@ -526,8 +545,10 @@ stage netlist meets slot 2 with +111.5 ps. The two corners that fail no run are 
    ``mk_gsi_pass2``        +792.8 ps   +40.8 ps
    ======================  ==========  =========
 
-The attempts that gave no layout are listed below, one line each. The cause of
-the ``DRT-0255`` stops at ``mk_axis_out`` has not been found.
+The attempts that gave no layout are listed below, one line each. The
+``DRT-0255`` stops at ``mk_axis_out`` came from macro pins off their tracks
+(section 7.2), and with the old script and the pins off track the same run
+stopped again with ``DRT-0255`` on 4 nets at the flipped macro.
 
 .. table:: Failed layout attempts
 
@@ -541,6 +562,7 @@ the ``DRT-0255`` stops at ``mk_axis_out`` has not been found.
    ``mk_axis_out``, second   RTL before ``7bc9597``  macro write-pin hold, buffer limit at -20.9 ps, write data from ports
    ``mk_axis_out``, third    RTL of ``388a75c``      ``DRT-0255`` on 9 nets at two macros, 1,074 hold buffers, 40 %, 2 um halo
    ``mk_axis_out``, fourth   RTL of ``388a75c``      ``DRT-0255`` on 5 nets at one macro, 1,197 hold buffers, 30 %, 6 um halo
+   ``mk_axis_out``, fifth    ``146b180``             pins on their tracks, 0 DRC, hold -1.8 ps at 8 macro write pins, no margin
    ``mk_nlms_loop``, first   ``0952f7e``             setup -261.2 ps at 70 output ports under the 30 % budget between units
    Pass 1 slot 2, first      ``d666040``             setup -190.2 ps at 74 endpoints from ``s_lane`` under the budget between
                                                      units, hold +35.3 ps, 0 DRC, 54,941 cells, 1 h 38 min, 12.6 GB
@@ -556,7 +578,6 @@ The runs below have no complete layout.
    ======================  ======  ==========================================================
    Run                     Cells   State
    ======================  ======  ==========================================================
-   ``mk_axis_out``         5,195   no layout after four attempts (section 7.4)
    ``mk_guard_wdog``       13,574  no result of the second attempt is kept
    ``mk_guard_oob``        45,109  not run
    ``mk_gsi_pass1``        59,867  not run

@@ -667,10 +667,12 @@ of lines and branches.
    ``7fbdee1``  2      40 min (2,423 s)  82         1,503 s          3,720 s user, 240 s system
    ``7cc2e53``  6      27 min (1,632 s)  82         not given        3,394 s user, 227 s system, 3.3 GB
    ``ae9f49f``  6      23 min (1,408 s)  82         not given        3,259 s user, 220 s system, 3.3 GB
+   ``bdda73b``  8      17 min (1,039 s)  83         974 s            2,410 s user, 165 s system
    ===========  =====  ================  =========  ===============  ==================================
 
 The RTL of ``0952f7e`` and ``7fbdee1`` is that of ``de623b8``, and ``make ci``
-reads the same files at ``ae9f49f`` as at ``7cc2e53``. Both two-core runs miss
+reads the same files at ``ae9f49f`` as at ``7cc2e53``. The run at ``bdda73b``
+shared eight cores with a layout run of four threads. Both two-core runs miss
 the half hour that CI aims at, mostly in the top-level build.
 
 10. Gate-Level Simulation

@@ -119,8 +119,10 @@ are reported without failing it. The open items are listed in the table.
      - ``.ci/run`` on a fresh clone took 32 min at ``0952f7e`` and 40 min at
        ``7fbdee1`` on two cores, and 37 min at ``de623b8`` on eight cores, each
        on a machine shared with other builds (Merak-TIADC Build and Check Flow,
-       section 9.1). The later runs on six shared cores took 27 and 23 min. The build of the top-level testbench takes most of it
-       (1,226 s and 1,503 s of the two-core runs).
+       section 9.1). The later runs on six shared cores took 27 and 23 min,
+       and 17 min at ``bdda73b`` on eight shared cores, which has not been
+       measured on two. The build of the top-level testbench takes most of
+       it (1,226 s and 1,503 s of the two-core runs).
    * - Verilator places no coverage point on a continuous assignment
      - Coverage of the datapath is judged by the exact model comparison.
    * - Formal proofs leave the arithmetic and ``mk_guard`` out
@@ -182,8 +184,8 @@ are reported without failing it. The open items are listed in the table.
        corner only. The layout check fails a run on those two only, and
        reports setup at the fast corner and hold at the slow corner without
        failing it (Merak-TIADC Build and Check Flow, sections 6.4 and 7.3).
-       These two figures are given for five of the seven completed layouts,
-       and not for ``mk_ingest`` and ``mk_ogcorr``. No synthesis target fails
+       These two figures are given for every completed layout but
+       ``mk_ogcorr``. No synthesis target fails
        on a negative slack, so its table must be read.
    * - The register-file macro views are incomplete
      - ``fakeregfile_64x64`` has one typical Liberty view (25 C, 0.7 V),
@@ -191,51 +193,34 @@ are reported without failing it. The open items are listed in the table.
        are not those of the slow or fast corner. ``wmask_in`` is tied high
        and taken as active high, because neither the Liberty nor the LEF
        view of the platform states its polarity.
-   * - ``mk_axis_out`` has no layout
-     - Two layout attempts on the earlier RTL missed hold at the macro
-       write-data pins, because the FIFO RAM took its write data straight
-       from ``s_out_data`` and ``s_out_tag`` (buffer limit at -20.9 ps in the
-       second, ``make pnr-unit RUN=mk_axis_out``). Every write pin of the RAM
-       is now driven by a write register of the unit, loaded only for a RAM
-       write, with forwarding for a beat read in the clock after it was
-       written (Merak-TIADC Datapath and Unit Contract, section 4.6). Both
-       layout attempts on this RTL completed the clock tree step with 1,074
-       and 1,197 hold buffers and global routing without overflow, and both
-       stopped in detailed routing because no path was found to some macro
-       pins (``DRT-0255`` on 9 and 5 nets), first at 40 % utilization with a
-       2 um macro halo and then at 30 % with a 6 um halo
-       (``syn/pnr/mk_axis_out.mk``). The cause has not been found
-       (Merak-TIADC Build and Check Flow, section 7.4).
    * - Layout covers part of the design
-     - Eleven runs meet every layout check (Merak-TIADC Build and Check Flow,
-       section 7.4): ``mk_ingest``, ``mk_ogcorr``, ``mk_regs`` and
-       ``mk_calsched`` whole, and ``mk_guard_resid``, ``mk_pbank_div``,
-       ``mk_cos_lookup``, ``mk_nlms_loop``, ``mk_nlms_norm``,
-       ``mk_bweq_lane`` and ``mk_gsi_agsi`` at one slot (8.9 % of
-       ``mk_guard``, 9.0 % of ``mk_pbank``, 6.6 % of ``mk_farrow_est``, 8.5 %
-       and 18.6 % of ``mk_nlms``, 6.9 % of ``mk_bweq``, 0.6 % of the stage).
-       The ``mk_calsched`` and ``mk_ingest`` runs are of their RTL before the
-       reference configuration error. ``mk_axis_out`` has no layout (item
-       above). ``mk_guard_wdog`` has no result. ``mk_gsi_pass1_slot2``
-       missed setup in its first attempt (item below). ``mk_guard`` whole was
-       taken to global routing only, and ``mk_pbank`` whole, Pass 1 slot 0,
-       the Pass 2 lane, ``mk_guard_oob`` and aGSI at three slots have not
-       run. ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no
-       run as whole units, and their logic outside the laid-out modules has
-       no layout (section 7.5).
-   * - Whole-unit runs take their input hold budget from the ideal clock edge
-     - ``syn/constraint.sdc`` gives every input of a unit a minimum delay of
-       5 % from the ideal edge, while the clock tree reaches the registers of
-       the unit some 140 to 180 ps late. Run to global routing, whole
-       ``mk_guard`` got 19,530 hold buffers (65,271 cells after synthesis,
-       89,513 after global routing), the clock tree step did not finish its
-       hold repair (-182.4 ps left, from ``oob_data``), and after global
-       routing setup and hold miss by 15.4 and 15.2 ps. At about 0.28 MB per
-       cell its detailed routing would need about 25 GB, more than the
-       machine has. The module runs take their minimum delays from a
-       register clock pin of the module (section 7.2.1), and the whole-unit
-       runs need the same before ``mk_guard`` and ``mk_pbank`` go on
-       (Merak-TIADC Build and Check Flow, section 7.5).
+     - Fourteen runs meet every layout check (Merak-TIADC Build and Check
+       Flow, section 7.4): ``mk_ingest``, ``mk_axis_out``, ``mk_ogcorr``,
+       ``mk_regs`` and ``mk_calsched`` whole, and ``mk_guard_resid``,
+       ``mk_pbank_div``, ``mk_cos_lookup``, ``mk_nlms_loop``,
+       ``mk_nlms_norm``, ``mk_bweq_lane``, ``mk_gsi_agsi`` at one slot, Pass 1
+       slot 2 and one Pass 2 lane (8.9 % of ``mk_guard``, 9.0 % of
+       ``mk_pbank``, 6.6 % of ``mk_farrow_est``, 8.5 % and 18.6 % of
+       ``mk_nlms``, 6.9 % of ``mk_bweq``, 0.6 %, 2.0 % and 2.8 % of the
+       stage). The ``mk_regs`` run is of its RTL before the write limits.
+       ``mk_guard`` and ``mk_pbank`` whole were taken to global routing only
+       (next item). Pass 1 slot 0, ``mk_guard_wdog``, ``mk_guard_oob`` and
+       aGSI at three slots have no result. ``mk_farrow_est``, ``mk_nlms``,
+       ``mk_bweq`` and the stage have no run as whole units, and their logic
+       outside the laid-out modules has no layout (section 7.5).
+   * - Whole ``mk_guard`` and ``mk_pbank`` miss setup after global routing
+     - With their port delays taken from a register clock pin
+       (``syn/pnr/mk_guard.sdc``, ``syn/pnr/mk_pbank.sdc``) the clock tree
+       step inserts 0 and 12 hold buffers, where the budget from the ideal
+       edge gave 18,657 in ``mk_guard``. After global routing ``mk_guard``
+       misses setup by 35.8 ps at 885 endpoints, nearly all on the paths from
+       ``nl_test_error`` through the outlier test of ``mk_guard_resid`` into
+       the load enable of the watchdog registers, and ``mk_pbank`` by 83.8 ps
+       at 13 endpoints between its own registers (from ``target_reg``
+       through the mean sums). Both meet 1875 ps in ``make synth-unit`` with
+       ideal clocks. Detailed routing needs about 19.6 and 22.5 GB, so each
+       must run alone, and it has not been run (Merak-TIADC Build and Check
+       Flow, section 7.5).
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit

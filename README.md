@@ -65,7 +65,8 @@ Each figure below was measured by the make target in its row, on the commit
 or run given beside it. The requirement column holds the customer's figure.
 The target and CI figures come from `.ci/run` on two cores at seed 1, at
 commit `0952f7e`, whose RTL is that of `de623b8`, and again at `7fbdee1`,
-whose RTL is the same and whose checks are those of the present tree
+whose RTL is the same, and the checks and target 1 again at `bdda73b` on
+eight cores, whose RTL and checks are those of the present tree
 (Merak-TIADC Build and Check Flow, section 9.1). Layout is at
 1875 ps, with setup at the slow corner and hold at the fast corner after
 routing. Layout and gate-level results take one row for
@@ -74,41 +75,42 @@ been made says so.
 
 | Item | Requirement | Measured | Make target | Run |
 |---|---|---|---|---|
-| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | 57.83 dB against 58.04 dB, worst spur -86.5 dBFS, with 0.14 LSB rms thermal noise | `make test T=top.target1_accuracy` | CI at `7fbdee1`, Verification Plan, section 5 |
+| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | 57.83 dB against 58.04 dB, worst spur -86.5 dBFS, with 0.14 LSB rms thermal noise | `make test T=top.target1_accuracy` | CI at `7fbdee1` and `bdda73b`, Verification Plan, section 5 |
 | Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` | CI at `7fbdee1`, Verification Plan, section 5 |
 | Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB of target 1 | four seeds with thermal noise, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected | `make test T='top.target3_robustness*'` | CI at `7fbdee1`, Verification Plan, section 5 |
 | Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode | 107 cycles, 1,620 beats over 112 mode settings | `make test T=top.target4_latency` | CI at `7fbdee1`, Verification Plan, section 5 |
-| Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every passing top-level test | `make test` | CI at `7fbdee1` |
+| Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every passing top-level test | `make test` | CI at `bdda73b` |
 | Block-parallel form | convergence shown against a double-precision model | two-pass aGSI-Q with the committed tables 60.9 dB against 61.1 dB for the sequential aGSI in the target 1 case, largest shortfall 0.4 dB over the study | `make study` | `d666040`, Convergence Study, section 9 |
-| Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | CI at `7fbdee1` |
-| Lint, elaboration | Verilator `-Wall` and slang clean with every waiver reasoned, no latch, loop, undriven or multiply driven net | passed | `make lint`, `make elab` | CI at `7fbdee1` |
-| Code coverage | 90 % of lines and branches, the test plan's cover points | 100 % of lines and branches | `make coverage` | CI at `7fbdee1` |
-| Formal | proofs at small sizes where the block has ordering, ownership, loss or progress to show | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | CI at `7fbdee1` |
-| Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | CI at `7fbdee1` |
-| CI time | aims at half an hour | 32 min at `0952f7e` and 40 min at `7fbdee1` on two cores, above the aim (known issue), and 23 min at `ae9f49f` on six shared cores, each on a fresh clone with an empty `HOME` | `.ci/run` (`make ci`) | Build and Check Flow, section 9.1 |
+| Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | CI at `bdda73b` |
+| Lint, elaboration | Verilator `-Wall` and slang clean with every waiver reasoned, no latch, loop, undriven or multiply driven net | passed | `make lint`, `make elab` | CI at `bdda73b` |
+| Code coverage | 90 % of lines and branches, the test plan's cover points | 100 % of lines and branches | `make coverage` | CI at `bdda73b` |
+| Formal | proofs at small sizes where the block has ordering, ownership, loss or progress to show | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | CI at `bdda73b` |
+| Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | CI at `bdda73b` |
+| CI time | aims at half an hour | 32 min at `0952f7e` and 40 min at `7fbdee1` on two cores, above the aim (known issue), 23 min at `ae9f49f` on six shared cores and 17 min at `bdda73b` on eight shared cores, each on a fresh clone with an empty `HOME` | `.ci/run` (`make ci`) | Build and Check Flow, section 9.1 |
 | Synthesis, every unit and the stage, 1875 ps | full-size design synthesized and timed, failing paths fixed in the RTL | met in every unit, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 / +36.7 ps, 1 h 2 min and 6.2 GB peak | `make synth` | `aa03c9c`, Build and Check Flow, section 6.5 |
-| Synthesis, every unit of the present RTL | as above | met at both corners in every unit but `mk_axis_out`, least setup slack +2.5 ps (`mk_farrow_est`); `mk_axis_out` -1.4 ps of hold at the macro write pins with ideal clocks | `make synth-unit UNIT=<unit>` | `0952f7e`, Build and Check Flow, section 6.6 |
+| Synthesis, every unit of the present RTL | as above | met at both corners in every unit but `mk_axis_out`, least setup slack +2.5 ps (`mk_farrow_est`); `mk_axis_out` -1.4 ps of hold at the macro write pins with ideal clocks; `mk_regs` with its write limits 29,224 cells at +716.0 / +47.4 ps | `make synth-unit UNIT=<unit>` | `0952f7e`, `mk_regs` at `2ab3d29`, Build and Check Flow, section 6.6 |
 | Synthesis, stage and glue of the present RTL | as above | stage 1,983,885 cells at +59.4 / +36.7 ps, glue at +1253.1 / +21.7 ps, no failing endpoint | `make synth-stage-netlist`, `make synth-stage-sta`, `make synth-stage-hold`, `make synth-glue-sta` | `0952f7e`, Build and Check Flow, section 6.6 |
-| Layout, `mk_ingest` whole | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met, +958.1 / +27.6 ps, 0 DRC | `make pnr-unit RUN=mk_ingest` | `5f61dff`, before the reference configuration error |
+| Layout, `mk_ingest` whole | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met, +986.3 / +28.5 ps, 0 DRC | `make pnr-unit RUN=mk_ingest` | `146b180` |
 | Layout, `mk_ogcorr` whole | as above | met, +174.6 / +39.2 ps, 0 DRC | `make pnr-unit RUN=mk_ogcorr` | `4942a30` |
-| Layout, `mk_calsched` whole | as above | met, +163.7 / +2.2 ps, 0 DRC | `make pnr-unit RUN=mk_calsched` | `157ea5c`, before the reference configuration error |
+| Layout, `mk_calsched` whole | as above | met, +99.4 / +13.5 ps, 0 DRC, macro pins on their routing tracks | `make pnr-unit RUN=mk_calsched` | `146b180` |
 | Layout, `mk_guard_resid` (8.9 % of `mk_guard`) | as above | met, +72.2 / +45.4 ps, 0 DRC | `make pnr-unit RUN=mk_guard_resid` | `157ea5c` |
 | Layout, `mk_pbank_div` (9.0 % of `mk_pbank`) | as above | met, +688.0 / +28.5 ps, 0 DRC | `make pnr-unit RUN=mk_pbank_div` | `157ea5c` |
 | Layout, `mk_gsi_agsi` at one slot (0.6 % of the stage) | as above | met, +158.0 / +32.0 ps, 0 DRC | `make pnr-unit RUN=mk_gsi_agsi_slot1` | `157ea5c` |
 | Layout, one `mk_bweq` lane filter (6.9 % of `mk_bweq`) | as above | met, +81.1 / +60.7 ps, 0 DRC | `make pnr-unit RUN=mk_bweq_lane` | `0d1668a` |
-| Layout, `mk_axis_out` whole | as above | not met, two attempts on the earlier RTL missed hold at the macro write-data pins, two on the present RTL stopped in detailed routing (`DRT-0255`) | `make pnr-unit RUN=mk_axis_out` | Build and Check Flow, section 7.4 |
-| Layout, `mk_regs` whole | as above | met, +279.9 / +52.2 ps, 0 DRC | `make pnr-unit RUN=mk_regs` | `0952f7e` |
+| Layout, `mk_axis_out` whole | as above | met in the sixth attempt, +328.8 / +1.7 ps, 0 DRC, with the macro pins snapped onto their routing tracks and a 5 ps hold repair margin; the earlier attempts stopped at pins off their tracks (`DRT-0255`) or missed hold at the macro write pins (-1.8 ps in the fifth) | `make pnr-unit RUN=mk_axis_out` | `eefbaba`, Build and Check Flow, sections 7.2 and 7.4 |
+| Layout, `mk_regs` whole | as above | met, +279.9 / +52.2 ps, 0 DRC, on its RTL before the write limits | `make pnr-unit RUN=mk_regs` | `0952f7e` |
 | Layout, `mk_cos_lookup` (6.6 % of `mk_farrow_est`) | as above | met, +119.0 / +95.6 ps, 0 DRC | `make pnr-unit RUN=mk_cos_lookup` | `0952f7e` |
 | Layout, `mk_guard_wdog` | as above | no result | `make pnr-unit RUN=mk_guard_wdog` | Build and Check Flow, section 7.5 |
 | Layout, `mk_nlms_loop` (1 of 3 in `mk_nlms`) | as above | met in the second attempt with its port budget from `mk_nlms`, +96.9 / +23.9 ps, 0 DRC; the first, at the unit-port budget, missed setup at 70 output ports (-261.2 ps) | `make pnr-budget RUN=mk_nlms_loop`, `make pnr-unit RUN=mk_nlms_loop` | `fdf5898`, Build and Check Flow, sections 7.2.1 and 7.4 |
 | Layout, `mk_nlms_norm` (1 of 3 in `mk_nlms`) | as above | met, +3.7 / +24.9 ps, 0 DRC | `make pnr-unit RUN=mk_nlms_norm` | `0952f7e` |
-| Layout, `mk_gsi_pass1_slot2` (Pass 1 slot 2, 2.0 % of the stage) | as above | not met in the first attempt, 0 DRC, hold +35.3 ps, setup -190.2 ps at 74 endpoints from input ports timed at the unit-port budget; the routed database meets setup with +69.0 ps against the port budget from the stage netlist, and the second attempt has not run | `make pnr-unit RUN=mk_gsi_pass1_slot2` | `d666040`, Build and Check Flow, section 7.4 |
-| Layout, `mk_guard` whole | as above | not run to the end; taken to global routing, where the unit-port input budget from the ideal clock edge left 19,530 hold buffers (89,513 cells) and -15.4 / -15.2 ps | `make pnr-unit RUN=mk_guard` (flow to `grt`) | `de2e53c`, Build and Check Flow, section 7.5 |
-| Layout, `mk_pbank` whole, `mk_guard_oob`, `mk_gsi_pass1`, `mk_gsi_pass2`, `mk_gsi_agsi` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
-| Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue; `top.bandwidth` and `top.apb_read_timing` (`irq` raised and cleared) exact in every unit netlist and the glue; `top.soak` exact in `mk_farrow_est` and `mk_bweq` | `make gate` | `0952f7e` and `d666040`, Build and Check Flow, section 10.4 |
+| Layout, `mk_gsi_pass1_slot2` (Pass 1 slot 2, 2.0 % of the stage) | as above | met in the second attempt with its port budget from the stage netlist, +34.2 / +32.9 ps, 0 DRC; the first, at the unit-port budget, missed setup at 74 endpoints from input ports (-190.2 ps) | `make pnr-budget RUN=mk_gsi_pass1_slot2`, `make pnr-unit RUN=mk_gsi_pass1_slot2` | `6e8736c`, Build and Check Flow, section 7.4 |
+| Layout, `mk_gsi_pass2` (one Pass 2 lane, 2.8 % of the stage) | as above | met, +52.3 / +45.2 ps, 0 DRC, 57,830 cells, 15.6 GB | `make pnr-unit RUN=mk_gsi_pass2` | `6e8736c`, Build and Check Flow, section 7.4 |
+| Layout, `mk_guard` and `mk_pbank` whole | as above | not run to the end; taken to global routing with port delays from a register clock pin, 0 and 12 hold buffers, setup -35.8 and -83.8 ps; detailed routing not run (about 19.6 and 22.5 GB) | `make pnr-unit RUN=mk_guard`, `make pnr-unit RUN=mk_pbank` (flow to `grt`) | `2aa7d3e`, Build and Check Flow, section 7.5 |
+| Layout, `mk_guard_oob`, `mk_gsi_pass1` (Pass 1 slot 0), `mk_gsi_agsi` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
+| Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue; `top.bandwidth` and `top.apb_read_timing` (`irq` raised and cleared) exact in every unit netlist and the glue; `top.soak` exact in `mk_farrow_est` and `mk_bweq`; the four tests exact with the `mk_regs` netlist of the write limits | `make gate` | `0952f7e`, `d666040`, `mk_regs` at `2ab3d29`, Build and Check Flow, section 10.4 |
 | Gate level, stage aGSI and Pass 1 slot 0 | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, Build and Check Flow, section 10.4 |
 | Gate level, stage Pass 1 slots 1 and 2, Pass 2 lane, own module | as above | `top.smoke` and `top.mode_change` exact, each in stage 1, and `top.bandwidth` and `top.apb_read_timing` exact with the own module | `make gate GATE_UNITS=stage.<part>` | `d666040`, RTL of `0952f7e`, Build and Check Flow, section 10.4 |
-| X-start, every unit netlist, the stage's own module and the glue wiring | started from X in Icarus, every control output known after reset | passed after resets of one and four edges; a valid that `mk_top` holds low for some cycles after reset is held as long on the bench, and the producer's run checks that hold | `make gate-reset` | `0952f7e` and `d666040`, Build and Check Flow, section 10.4 |
+| X-start, every unit netlist, the stage's own module and the glue wiring | started from X in Icarus, every control output known after reset | passed after resets of one and four edges; a valid that `mk_top` holds low for some cycles after reset is held as long on the bench, and the producer's run checks that hold, the tag valids of `mk_ogcorr` and `mk_bweq` included | `make gate-reset` | `0952f7e`, `d666040`, `14a9fe4` and `2ab3d29`, Build and Check Flow, section 10.4 |
 | X-start, single-reset removals | (no requirement) | 10 of 13 found, the 3 missed cannot reach a port | `make gate-reset-break` | `0952f7e`, Build and Check Flow, section 10.4 |
 
 The 13 known failures are twelve estimator runs at Msigma 63 or with the
@@ -147,9 +149,13 @@ not fit its latency at full filter length, so the stage goes as the modules
 that its synthesis keeps: Pass 1 slots 0 and 2, one Pass 2 lane, and aGSI at
 three slots and at one. The runs of `mk_nlms_loop` and of the stage
 modules take their port delays from the logic of their unit around them,
-which `make pnr-budget` measures on the unit netlist, and the other runs take
-the budgets between units of `syn/constraint.sdc`. Every run synthesizes its RTL again, and the logic of a unit outside its
-modules has no layout (Build and Check Flow, section 7).
+which `make pnr-budget` measures on the unit netlist. The whole `mk_guard`
+and `mk_pbank` take the budgets between units of `syn/constraint.sdc` from a
+register clock pin of the unit, and the other runs take them from the ideal
+clock edge. After macro placement every register-file macro is turned and
+moved so that its pins lie on their routing tracks. Every run synthesizes its
+RTL again, and the logic of a unit outside its modules has no layout (Build
+and Check Flow, section 7).
 
 `make gate` runs `top.smoke`, `top.mode_change`, `top.bandwidth` and
 `top.apb_read_timing` with the netlists of one or a few units in an otherwise

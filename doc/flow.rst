@@ -566,6 +566,9 @@ stopped again with ``DRT-0255`` on 4 nets at the flipped macro.
    ``mk_nlms_loop``, first   ``0952f7e``             setup -261.2 ps at 70 output ports under the 30 % budget between units
    Pass 1 slot 2, first      ``d666040``             setup -190.2 ps at 74 endpoints from ``s_lane`` under the budget between
                                                      units, hold +35.3 ps, 0 DRC, 54,941 cells, 1 h 38 min, 12.6 GB
+   Pass 1 slot 0, first      ``6e8736c``             setup -198.0 ps at 71 endpoints from ``s_lane`` through the window select
+                                                     into ``filter_i.sum_reg`` under the budget from the stage netlist, hold
+                                                     +32.2 ps, 0 DRC, 81,125 cells, 1 h 29 min, 19.5 GB
    ========================  ======================  =========================================================================
 
 7.5 Not Laid Out
@@ -580,7 +583,7 @@ The runs below have no complete layout.
    ======================  ======  ==========================================================
    ``mk_guard_wdog``       13,574  no result of the second attempt is kept
    ``mk_guard_oob``        45,109  not run
-   ``mk_gsi_pass1``        59,867  not run
+   ``mk_gsi_pass1``        59,867  first attempt missed setup, -198.0 ps from ``s_lane`` (section 7.4)
    ``mk_guard``            65,271  run to global routing only, setup -35.8 ps
    ``mk_pbank``            67,416  run to global routing only, setup -83.8 ps
    ``mk_gsi_agsi``         96,707  not run, above the 70,000 cells that detailed routing fits

@@ -204,8 +204,9 @@ are reported without failing it. The open items are listed in the table.
        ``mk_nlms``, 6.9 % of ``mk_bweq``, 0.6 %, 2.0 % and 2.8 % of the
        stage). The ``mk_regs`` run is of its RTL before the write limits.
        ``mk_guard`` and ``mk_pbank`` whole were taken to global routing only
-       (next item). Pass 1 slot 0, ``mk_guard_wdog``, ``mk_guard_oob`` and
-       aGSI at three slots have no result. ``mk_farrow_est``, ``mk_nlms``,
+       (next item). Pass 1 slot 0 missed setup in its first attempt (item
+       below). ``mk_guard_wdog``, ``mk_guard_oob`` and aGSI at three slots
+       have no result. ``mk_farrow_est``, ``mk_nlms``,
        ``mk_bweq`` and the stage have no run as whole units, and their logic
        outside the laid-out modules has no layout (section 7.5).
    * - Whole ``mk_guard`` and ``mk_pbank`` miss setup after global routing
@@ -221,6 +222,17 @@ are reported without failing it. The open items are listed in the table.
        ideal clocks. Detailed routing needs about 19.6 and 22.5 GB, so each
        must run alone, and it has not been run (Merak-TIADC Build and Check
        Flow, section 7.5).
+   * - Pass 1 slot 0 misses setup from its lane select
+     - The first layout of ``mk_gsi_pass1`` (Pass 1 slot 0, the widest
+       window, ``make pnr-unit RUN=mk_gsi_pass1`` at ``6e8736c``) routed every
+       net with no violation and met hold (+32.2 ps), and missed setup at the
+       slow corner by 198.0 ps at 71 endpoints, every one on a path from
+       ``s_lane`` through the window select into ``filter_i.sum_reg``, with
+       the port budget taken from the stage netlist, where the slot meets with
+       +59.4 ps on ideal clocks. The lane select reaches the whole 118-sample
+       window ahead of the tap sum, and placement adds about 250 ps to it. A
+       register stage on the select is needed in the RTL before the second
+       attempt (Merak-TIADC Build and Check Flow, section 7.4).
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit

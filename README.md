@@ -106,7 +106,8 @@ been made says so.
 | Layout, `mk_gsi_pass1_slot2` (Pass 1 slot 2, 2.0 % of the stage) | as above | met in the second attempt with its port budget from the stage netlist, +34.2 / +32.9 ps, 0 DRC; the first, at the unit-port budget, missed setup at 74 endpoints from input ports (-190.2 ps) | `make pnr-budget RUN=mk_gsi_pass1_slot2`, `make pnr-unit RUN=mk_gsi_pass1_slot2` | `6e8736c`, Build and Check Flow, section 7.4 |
 | Layout, `mk_gsi_pass2` (one Pass 2 lane, 2.8 % of the stage) | as above | met, +52.3 / +45.2 ps, 0 DRC, 57,830 cells, 15.6 GB | `make pnr-unit RUN=mk_gsi_pass2` | `6e8736c`, Build and Check Flow, section 7.4 |
 | Layout, `mk_guard` and `mk_pbank` whole | as above | not run to the end; taken to global routing with port delays from a register clock pin, 0 and 12 hold buffers, setup -35.8 and -83.8 ps; detailed routing not run (about 19.6 and 22.5 GB) | `make pnr-unit RUN=mk_guard`, `make pnr-unit RUN=mk_pbank` (flow to `grt`) | `2aa7d3e`, Build and Check Flow, section 7.5 |
-| Layout, `mk_guard_oob`, `mk_gsi_pass1` (Pass 1 slot 0), `mk_gsi_agsi` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
+| Layout, `mk_gsi_pass1` (Pass 1 slot 0, 3.0 % of the stage) | as above | not met in the first attempt, 0 DRC, hold +32.2 ps, setup -198.0 ps at 71 endpoints on paths from the lane select `s_lane` into the window sum | `make pnr-unit RUN=mk_gsi_pass1` | `6e8736c`, Build and Check Flow, section 7.4 |
+| Layout, `mk_guard_oob`, `mk_gsi_agsi` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
 | Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue; `top.bandwidth` and `top.apb_read_timing` (`irq` raised and cleared) exact in every unit netlist and the glue; `top.soak` exact in `mk_farrow_est` and `mk_bweq`; the four tests exact with the `mk_regs` netlist of the write limits | `make gate` | `0952f7e`, `d666040`, `mk_regs` at `2ab3d29`, Build and Check Flow, section 10.4 |
 | Gate level, stage aGSI and Pass 1 slot 0 | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, Build and Check Flow, section 10.4 |
 | Gate level, stage Pass 1 slots 1 and 2, Pass 2 lane, own module | as above | `top.smoke` and `top.mode_change` exact, each in stage 1, and `top.bandwidth` and `top.apb_read_timing` exact with the own module | `make gate GATE_UNITS=stage.<part>` | `d666040`, RTL of `0952f7e`, Build and Check Flow, section 10.4 |

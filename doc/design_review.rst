@@ -16,7 +16,7 @@ later work of the requirements, was reviewed in the same way and gave C1 to
 C5. The cascade is later work and is not built in this release, so no test or
 run covers those five findings, and each row names the test or run that
 would. A finding whose test does not pass, or whose run was not made, is also
-listed in Merak-TIADC Known Issues (``doc/known_issues.rst``).
+listed in Merak-TIADC Known Issues, section 1.
 
 2. Test Names
 =============
@@ -161,12 +161,16 @@ them.
        Merak-TIADC Estimator, section 10.1, asks for a reference whose phase
        step stays away from 0 and pi, and the step is not checked in the
        RTL (known issue).
-     - Every ``mk_nlms`` run except ``mk_nlms.msigma`` (a busy skip at a
-       constant Msigma of 7 fails the run), ``top.est_lms_switch``
-       (``CNT_BUSY_SKIP`` zero at Msigma 7), ``top.target2_convergence``,
+     - ``mk_nlms.nlms``, ``mk_nlms.lms``, ``mk_nlms.bandwidth``,
+       ``mk_nlms.guard``, ``mk_nlms.load``, ``mk_nlms.offgrid``,
+       ``mk_nlms.outlier`` and ``mk_nlms.rollback`` (every ``mk_nlms`` run
+       but ``mk_nlms.msigma``, in which a busy skip at a constant Msigma of 7
+       fails the run), ``top.est_lms_switch`` (``CNT_BUSY_SKIP`` zero at
+       Msigma 7), ``top.target2_convergence``,
        ``mk_nlms_prove`` (``p_one_in_flight``, and ``p_skip_count``, which
        proves that every busy skip is counted). No bound assertion checks
-       the absence of busy skips, so the rule is checked by these runs only.
+       the absence of busy skips, so the rule is checked only by the
+       ``mk_nlms`` runs and ``top.est_lms_switch``.
    * - R9
      - The stage budget assumed one operation per pipeline stage, which gives
        130 to 178 clocks in total against 120.
@@ -186,7 +190,8 @@ them.
        updates.
      - ``top.guard_oob_startup`` (start-up flagged out of band and still
        converging), ``top.target3_robustness`` and
-       ``top.target3_robustness_seed2`` to ``_seed4`` (the 0.85 pi tone).
+       ``top.target3_robustness_seed2``, ``top.target3_robustness_seed3`` and
+       ``top.target3_robustness_seed4`` (the 0.85 pi tone).
        Offsets alone barely register at the monitor, so the start-up test
        uses an offset pattern at 0.875 pi (known issue).
    * - R11
@@ -196,12 +201,15 @@ them.
      - The stage is parameterized in lanes and taps. A stage with fewer
        lanes does not elaborate at full filter length, so the layout flow
        takes the three modules that stage synthesis keeps instead.
-     - ``make synth`` (stage step, cell count of the full-size stage),
+     - ``make synth`` (stage step, cell count of the full-size stage), and
+       the layout runs of the stage in ``make pnr``:
        ``make pnr-unit RUN=mk_gsi_agsi_slot1`` (the aGSI unit at one slot,
-       0.6 % of the stage, met). The runs ``mk_gsi_pass1``,
-       ``mk_gsi_pass1_slot2``, ``mk_gsi_pass2`` and ``mk_gsi_agsi`` were not
-       made, so Pass 1, Pass 2 and the full aGSI unit have no layout (known
-       issue).
+       0.6 % of the stage), ``make pnr-unit RUN=mk_gsi_pass1_slot2`` (Pass 1
+       slot 2, 2.0 %) and ``make pnr-unit RUN=mk_gsi_pass2`` (one Pass 2
+       lane, 2.8 %), each met. The run ``mk_gsi_pass1`` (Pass 1 slot 0)
+       missed setup in its first attempt, the run ``mk_gsi_agsi`` (the aGSI
+       unit at three slots) was not made, and Pass 1 slot 1 has no run, so
+       these have no layout (known issue).
    * - R12
      - Offset and gain as ``(y - alpha)*g`` is three operations in series
        against a two-clock budget.

@@ -156,8 +156,9 @@ such functions must be ``automatic``.
 =======================
 
 Six full stages do not fit one flat run in 24 GB, so ``make synth`` maps each
-distinct unit of ``mk_top`` at full size with the stock OpenROAD flow, times
-each netlist with OpenSTA, maps the glue with every unit as a black box and
+distinct unit of ``mk_top`` at full size with the stock OpenROAD flow, the
+stage once for all six, and times each netlist with OpenSTA. It then maps the
+glue with every unit as a black box, times it against the unit boundaries and
 writes the table under ``build/syn/``.
 
 6.1 Units
@@ -209,12 +210,14 @@ its net in the driving unit's RTL.
 
 ``syn/sta.tcl`` times every netlist for setup at the slow corner and hold at
 the fast corner, with an ideal clock and no wire load, and stops when an
-instance has neither a library cell nor a module. The glue is timed against a
-DFFHQNx1 on every unit port bit (``syn/boundary.py``), so its paths run from
-register to register. The kept stage modules are timed for setup only
-(``build/syn/stage_modules.txt``). A negative slack fails no target, so the
-table (``build/syn/synth_table.txt``) must be read, and ``make synth-table``
-fails only when a unit, report, log or field is missing.
+instance has neither a library cell nor a module. Paths from ``rst_n`` are
+set false, because the reset net has no buffer tree before placement. The
+glue is timed against a DFFHQNx1 on every unit port bit
+(``syn/boundary.py``), so its paths run from register to register. The stage
+netlist is timed whole at both corners, and its setup is also reported per
+kept module (``build/syn/stage_modules.txt``). A negative slack fails no
+target, so the table (``build/syn/synth_table.txt``) must be read, and ``make
+synth-table`` fails only when a unit, report, log or field is missing.
 
 6.4 What Is Not Timed
 ---------------------
@@ -227,8 +230,9 @@ The timing of ``make synth`` leaves out the following.
   clock-to-Q delay and the wire fit in it.
 * Setup at the fast corner and hold at the slow corner.
 * Stages 2 to 6, which differ from stage 1 only in a constant.
-* Clock tree, wire load, placement and the paths from ``rst_n``, which only the
-  layout runs time, for the modules they cover (section 7.5).
+* Clock tree, wire load, placement and the paths from ``rst_n``. The layout
+  runs time these only inside the modules they cover (section 7.3), so the
+  reset and clock distribution of ``mk_top`` is timed nowhere.
 * The corners of the register-file macros, whose one typical Liberty view (25
   C, 0.7 V) is read at both corners.
 
@@ -308,14 +312,16 @@ slot 2.
 7. Layout
 =========
 
-``make pnr`` lays out the runs of section 7.1 one after the other with the
-stock OpenROAD flow for ASAP7, from synthesis to GDS, runs the checks of
-section 7.3, and fails at the end if any run failed. Each run takes
-``syn/config.mk`` or its own config in ``syn/pnr/``, and ``syn/constraint.sdc``
-or its own SDC (section 7.2.1). Every run synthesizes its RTL again, so the
-netlist laid out is not that of ``make synth``. ``NUM_CORES=<n>`` sets the
-thread count, and a run that shares the machine should lower it, because
-detailed routing then needs less memory.
+``make pnr`` lays out the runs of section 7.1 (``PNR_RUNS``, the units of
+``PNR_WHOLE`` and then every other config in ``syn/pnr/``) one after the other
+with the stock OpenROAD flow for ASAP7, from synthesis to GDS. Each run is
+``make pnr-unit RUN=<run>``, which ends with the corner report and the checks
+of section 7.3. ``make pnr`` then writes the table and fails if any run
+failed. Each run takes ``syn/config.mk`` or its own config in ``syn/pnr/``, and
+``syn/constraint.sdc`` or its own SDC (section 7.2.1). Every run synthesizes
+its RTL again in its own work folder and never reads a netlist of ``make
+synth``. ``NUM_CORES=<n>`` sets the thread count, and a run that shares the
+machine should lower it, because detailed routing then needs less memory.
 
 7.1 Runs
 --------
@@ -360,23 +366,23 @@ shares, so the shares of one unit need not add up.
 7.2 Kept and Reduced Modules
 ----------------------------
 
-``mk_pbank``, ``mk_guard``, ``mk_farrow_est``, ``mk_nlms`` and ``mk_bweq`` have
-no parameter for fewer lanes or slots, and a stage of fewer than 16 lanes does
-not fit its latency, so they are laid out as their modules, with the parameters
-that the unit gives each. The register-file macros have a 2 um halo, and
-``syn/pnr/macro_orient.tcl`` turns their clock pins towards the core, where a
-clock buffer can be placed. A channel narrower than a macro takes the pins of
-one macro only, because the router cannot bring out two pin edges facing across
-a 4 um channel. The signal pins of the macro are M4 squares at x = 0.012 um
-and y = 0.108 + 0.096k um from its origin, and the platform's M4 and M5 tracks
-lie at 0.012 + 0.048k um. The macro is 28.000 um high, so a flip about the x
-axis puts every pin 0.008 um off its M4 track, and the macro placer leaves the
-pins off the M5 tracks in every orientation. The router then finds no path to
-some of them (``DRT-0255``). After the flip the script therefore moves each
-macro by less than one pitch (24 nm at most) so that every signal pin centre
-lies on an M4 track in y and an M5 track in x, and
-``syn/pnr/macro_pin_tracks.tcl`` fails on a database with any pin off its track
-(``ODB_FILE=<database> openroad -no_splash -exit
+``mk_farrow_est``, ``mk_nlms`` and ``mk_bweq`` have no parameter for fewer
+lanes or slots, and a stage of fewer than 16 lanes does not fit its latency, so
+they are laid out as their modules, with the parameters that the unit gives
+each. ``mk_guard`` and ``mk_pbank`` are laid out whole and also as modules. The
+register-file macros have a 2 um halo, and ``syn/pnr/macro_orient.tcl`` turns
+their clock pins towards the core, where a clock buffer can be placed. A
+channel narrower than a macro takes the pins of one macro only, because the
+router cannot bring out two pin edges facing across a 4 um channel. The signal
+pins of the macro are M4 squares at x = 0.012 um and y = 0.108 + 0.096k um from
+its origin, and the platform's M4 and M5 tracks lie at 0.012 + 0.048k um. The
+macro is 28.000 um high, so a flip about the x axis puts every pin 0.008 um off
+its M4 track, and the macro placer leaves the pins off the M5 tracks in every
+orientation. The router then finds no path to some of them (``DRT-0255``).
+After the flip the script therefore moves each macro by less than one pitch (24
+nm at most) so that every signal pin centre lies on an M4 track in y and an M5
+track in x, and ``syn/pnr/macro_pin_tracks.tcl`` fails on a database with any
+pin off its track (``ODB_FILE=<database> openroad -no_splash -exit
 syn/pnr/macro_pin_tracks.tcl``). It found 0 pins off track on the databases of
 ``mk_axis_out`` (1,040 pins) and ``mk_calsched`` (416) at ``146b180``. The last
 hold repair works on the wire estimate of global routing, and the extracted
@@ -483,9 +489,13 @@ corner, and ``scripts/pnr_table.py`` fails a run on any condition below.
   that the flow wrote at the end
 
 Setup at the fast corner and hold at the slow corner are reported and fail no
-run. Both corners read one parasitics file and one macro timing view. Paths
-between units, logic outside the laid-out modules, stages 2 to 6 and the glue
-have no layout. ``build/pnr/pnr_table.txt`` holds one line per run.
+run. Both corners read one parasitics file and one macro timing view. Every
+port of a run is timed against the delays of its SDC, so a path that leaves a
+run is timed by that budget only. A run with ``rst_n`` times it as a port with
+the delays of its SDC, and the reset and clock trees of ``mk_top`` are not
+built. The logic of ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage
+outside their laid-out modules, stages 2 to 6 and the glue have no layout.
+``build/pnr/pnr_table.txt`` holds one line per run.
 
 7.4 Results
 -----------
@@ -574,7 +584,9 @@ stopped again with ``DRT-0255`` on 4 nets at the flipped macro.
 7.5 Not Laid Out
 ----------------
 
-The runs below have no complete layout.
+The runs below have no complete layout. ``make pnr`` has not run as a whole,
+and each of these runs but the glue, which is not one of ``PNR_RUNS``, fails
+it until the run has a layout.
 
 .. table:: Runs without a layout figure
 

@@ -112,9 +112,9 @@ are reported without failing it. The open items are listed in the table.
        to 9 and 7 to 7 at a few. All four pairs at every residue are run
        only by the ``mk_calsched`` unit test and the model test.
    * - ``make test`` runs the coverage-instrumented build
-     - Test and coverage share one build. The unit run logs of the plain and
-       the instrumented builds were compared and are the same, but no
-       top-level run was compared between them.
+     - Test and coverage share one build. Of the 21 unit runs, 13 were
+       compared between the plain and the instrumented build and printed the
+       same log. No top-level run was compared between them.
    * - Continuous integration takes longer than the half hour it aims at
      - ``.ci/run`` on a fresh clone took 32 min at ``0952f7e`` and 40 min at
        ``7fbdee1`` on two cores, and 37 min at ``de623b8`` on eight cores, each
@@ -178,7 +178,9 @@ are reported without failing it. The open items are listed in the table.
        each side, so the budgets do not bound it (Merak-TIADC Build and Check
        Flow, section 6.4). Stages 2 to 6 are not synthesized apart from
        stage 1 (they differ only in the ``STAGE`` constant), and the clock
-       tree, placement and paths from ``rst_n`` are left to layout.
+       tree, placement and paths from ``rst_n`` are left to layout, which
+       times them only inside each of its runs (Merak-TIADC Build and Check
+       Flow, section 7.3).
    * - Some timing checks report without failing
      - Synthesis timing checks setup at the slow corner and hold at the fast
        corner only. The layout check fails a run on those two only, and

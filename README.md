@@ -1,187 +1,166 @@
-# Merak-TIADC
+# Merak-TIADC 1.0
 
 Merak-TIADC is an online mismatch-calibration block for a sixteen-way, 12-bit
-time-interleaved ADC. At 533.33 MHz it takes sixteen samples a clock, injects a
-known tone at reserved instants `n = r*Msigma`, estimates the offset, gain and
-spectral parameter phi of every sub-ADC with an NLMS or LMS estimator through a
-Farrow filter, and corrects every sample with up to six pipelined block-parallel
-Gauss-Seidel iterations that also rebuild the reserved samples from the band
-limit. The RTL is Verilog-2005, the testbench SystemVerilog under Verilator,
-and the flow targets ASAP7 with the OpenROAD flow scripts.
+time-interleaved ADC, at 533.33 MHz with sixteen samples a clock (8.533 GS/s).
+At reserved instants `n = r*Msigma` a known tone is injected and the sample
+is zeroed in the signal path. The estimator fits the offset, gain and
+spectral parameter phi of every sub-ADC to these samples with NLMS or LMS
+through a Farrow filter. Up to six pipelined block-parallel Gauss-Seidel
+iterations correct every sample and rebuild the reserved ones from the band
+limit, and each corrected block leaves as one AXI4-Stream beat after a fixed
+107 clocks.
 
-## Block diagram
+This is release 1.0. The RTL is hand-written Verilog-2005, the testbench is
+SystemVerilog under Verilator with a bit-accurate NumPy model, and synthesis
+and layout use the OpenROAD flow scripts for ASAP7. The ports, registers and
+behaviour are specified in the Merak-TIADC Interface Specification, with
+the Datapath and Unit Contract, the Iteration Stage Microarchitecture, the
+Estimator and the Parameter Bank documents beside it in `doc/`.
+
+## 1. Block Diagram
+
+The main paths between the units of `mk_top` are drawn below.
 
 ```
  s_adc_* ──► mk_ingest ──► mk_ogcorr ──► mk_gsi_stage x6 ──► mk_bweq ──► mk_axis_out ──► m_axis_*
- 16 x 12 b    ▲    │           ▲                ▲                        64-beat FIFO
-              │    │           │ g, o           │ hinv, hinv*phi^l
-              │    │           └─── mk_pbank ───┘ banks A/B, commit, mean removal
-              │    │                   ▲ live state, rollback
-              │    │ reserved samples  └───────────┐
-              │    ▼                               │
-              │  mk_guard ──► mk_farrow_est ──► mk_nlms
-              │ mask, phases
+              ▲    │           ▲            ▲   ▲ │             │             ▲        64-beat FIFO
+     mask,    │    │           │ g, o       │   │ │ tags,       │ tag         │ tag with
+     phases   │    │           │       hinv │   │ │ stage 6     │             │ guard flags
+              │    │           │            │   │ ▼ output      │             │
+              │    │           └─ mk_pbank ─┘  mk_guard ◄───────┘             │
+              │    │                  ▲  │        │   └───────────────────────┘
+              │    │       live state │  │ load   │ accept, step size
+              │    │                  │  ▼        ▼
+              │    │                 mk_nlms ◄── mk_farrow_est
+              │    │                                  ▲
+              │    └──── reserved samples ────────────┘
+              │
  mk_calsched ─┴──► cal_inject, cal_dac_word (LEAD clocks ahead)
 
- s_apb_* ──► mk_regs (configuration, counters, readback, irq) ──► every unit
+ s_apb_* ──► mk_regs (configuration, counters, status, readback, irq) ◄──► every unit
 ```
 
-## Features
+`mk_guard` passes the block tags from stage 1 to stage 2 and from `mk_bweq`
+to `mk_axis_out`, adding its event flags, and reads the stage 6 output for
+the out-of-band monitor. It also takes the reserved samples, tests the
+residual of every update in `mk_nlms`, and rolls the estimator back through
+`mk_pbank`.
 
-- Sixteen 12-bit lanes with over-range bits and block valid, and per-lane
-  alignment delays of 0 to 3 clocks.
-- Reserved-instant sequencer for any odd Msigma from 7 to 63, inject strobes
-  and calibration-DAC word with a programmable lead of 0 to 63 clocks, and an
-  NCO reference with phase and amplitude trims. A reference frequency outside
-  the design band of the subfilters is a configuration error that stops
-  updates and raises a status bit and an interrupt.
-- NLMS or LMS estimation of offset, gain and phi for every sub-ADC, with an
-  update loop of seven clocks and parameter clamping.
-- Guard with over-range and invalid-block rejection, a residual outlier test
-  against the running mean, an acquisition state after reset and mode
-  changes, an out-of-band power monitor that flags without gating, and a
-  divergence watchdog that rolls the estimator back to the last good bank
-  and halves the step size.
+## 2. Features
+
+- Sixteen 12-bit lanes with over-range bits and a block valid, per-lane
+  alignment delays of 0 to 3 clocks and sticky over-range status.
+- Reserved instants for every odd Msigma from 7 to 63, inject strobes and a
+  12-bit calibration-DAC word from an NCO with a lead of 0 to 63 clocks, and
+  phase and amplitude trims of the estimator's reference. A reference
+  frequency outside the design band of the subfilters stops updates and
+  raises a status bit and an interrupt.
+- NLMS or LMS estimation for every sub-ADC, up to three reserved samples a
+  clock, with an update loop of seven clocks and parameter clamping.
+- Guard with rejection of invalid blocks and of over-range near a reserved
+  sample, a residual outlier test, acquisition after reset, a model or
+  reference change and a return to auto, an out-of-band monitor that flags
+  without gating, and a divergence watchdog that rolls back to the last good
+  bank and halves the step size.
 - Double-buffered parameter banks with auto, freeze, manual and off control,
-  mean gain and timing removal at commit, and readback of both banks and the
-  live state.
+  removal of the mean gain and, in the timing model, the mean phi at commit,
+  and readback of both banks, the derived terms and the live estimator state.
 - Timing-skew and bandwidth mismatch models, the latter with its fixed 33-tap
-  equalizer over `d = -8 .. 24`, and zero to six iterations in GSI or aGSI
-  form with a fixed latency of 107 clocks in every mode.
+  equalizer, and 0 to 6 iterations in GSI or aGSI form at 107 clocks in every
+  mode, readable in `LATENCY`.
 - AXI4-Stream output of sixteen 16-bit samples a beat with reconstructed,
   clipped, overflow, window-invalid and guard event flags, and a 64-beat FIFO
-  on register-file macros whose overflow discards the backlog, is counted and
+  on register-file macros. An overflow discards the backlog, is counted and
   is flagged at resumption.
-- APB4 register file with counters and a level interrupt, read data selected
-  in the setup phase into a register, writes refused with `PSLVERR` beyond
-  the limits of `MSIGMA`, `MU` (below 2) and `TRIM_AMP` (no reference term
-  saturates), and a C register header
-  (`include/mk_tiadc_regs.h`) that a model test checks against the register
-  map of the model.
+- APB4 register file with counters and one level interrupt, read data taken
+  in the setup phase, and `PSLVERR` on unmapped or read-only addresses and
+  beyond the limits of `MSIGMA`, `MU` and `TRIM_AMP`. The C header
+  `include/mk_tiadc_regs.h` is compiled and compared with the model by a
+  model test.
 
-## Measured results
+## 3. Installation and Use
 
-Each figure below was measured by the make target in its row, on the commit
-or run given beside it. The requirement column holds the customer's figure.
-The target and CI figures come from `.ci/run` on two cores at seed 1, at
-commit `0952f7e`, whose RTL is that of `de623b8`, and again at `7fbdee1`,
-whose RTL is the same, and the checks and target 1 again at `bdda73b` on
-eight cores, whose RTL and checks are those of the present tree
-(Merak-TIADC Build and Check Flow, section 9.1). Layout is at
-1875 ps, with setup at the slow corner and hold at the fast corner after
-routing. Layout and gate-level results take one row for
-each run, or for each group of runs in the same state, and a run that has not
-been made says so.
+CI needs `make`, Python 3.11 with `venv`, Verilator 5.052, slang, Yosys with
+`read_slang`, Verible, SymbiYosys with Yices, and EQY. Synthesis and layout
+need the OpenROAD flow scripts in `FLOW_HOME` (default `/opt/orfs/flow`), and
+`make gate-reset` needs Icarus Verilog. `make venv` installs pinned NumPy,
+SciPy and pytest into `build/venv`, so a clean machine with an empty `HOME`
+needs no other set-up. The versions are given in the Merak-TIADC Build and
+Check Flow, section 1, and the main commands are listed below.
 
-| Item | Requirement | Measured | Make target | Run |
+```
+.ci/run                            # continuous integration, make venv then make -k ci
+make test T=top.target1_accuracy   # one test, by name, glob or unit
+make synth                         # every unit, the stage and the glue at full size
+make pnr                           # every layout run, then the layout table
+make gate GATE_UNITS=mk_guard      # unit netlist in mk_top against the model
+make gate-reset                    # each unit netlist from X in Icarus
+```
+
+`make ci` runs test, lint, elab, formal and mutants side by side and then
+coverage. Synthesis, layout, the convergence study and the gate-level targets
+run outside CI. No synthesis target fails on a negative slack, so its table
+must be read.
+
+Six full stages do not fit one flat run in 24 GB, so `make synth` maps each
+distinct unit at full size and stage 1 with its Pass 1 slots, Pass 2 lanes
+and aGSI unit kept as modules, and no path is timed through two units.
+`make pnr` takes `syn/config.mk` and `syn/constraint.sdc`, and the config or
+SDC of a run in `syn/pnr/` where it has its own module, floorplan or port
+budget. The units of up to 70,000 cells run whole (`mk_ingest`,
+`mk_axis_out`, `mk_calsched`, `mk_ogcorr`, `mk_regs`, `mk_guard` and
+`mk_pbank`). `mk_farrow_est`, `mk_nlms`, `mk_bweq` and the stage have no
+parameter for fewer lanes or slots and run as their modules. Their
+other logic, stages 2 to 6 and the glue have no layout.
+
+## 4. Measured Results
+
+Each figure below was measured by the make target of its row at the commit
+given. Simulations ran at seed 1, and timing is at 1875 ps with setup at the
+slow corner and hold at the fast corner. The requirement column holds the
+customer's figure. The RTL of `0952f7e` and `7fbdee1` is that of `de623b8`,
+and after `bdda73b` only the layout flow files and the documents changed.
+The target tests passed again at `bdda73b`, where their figures were not
+recorded. The full tables are in the Merak-TIADC Verification Plan, section
+5, the Convergence Study, section 9, and the Build and Check Flow, sections
+6.5, 6.6, 7.4, 7.5, 9.1 and 10.4.
+
+| Item | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
-| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | 57.83 dB against 58.04 dB, worst spur -86.5 dBFS, with 0.14 LSB rms thermal noise | `make test T=top.target1_accuracy` | CI at `7fbdee1` and `bdda73b`, Verification Plan, section 5 |
-| Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` | CI at `7fbdee1`, Verification Plan, section 5 |
-| Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB of target 1 | four seeds with thermal noise, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected | `make test T='top.target3_robustness*'` | CI at `7fbdee1`, Verification Plan, section 5 |
-| Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode | 107 cycles, 1,620 beats over 112 mode settings | `make test T=top.target4_latency` | CI at `7fbdee1`, Verification Plan, section 5 |
-| Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every passing top-level test | `make test` | CI at `bdda73b` |
-| Block-parallel form | convergence shown against a double-precision model | two-pass aGSI-Q with the committed tables 60.9 dB against 61.1 dB for the sequential aGSI in the target 1 case, largest shortfall 0.4 dB over the study | `make study` | `d666040`, Convergence Study, section 9 |
-| Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | CI at `bdda73b` |
-| Lint, elaboration | Verilator `-Wall` and slang clean with every waiver reasoned, no latch, loop, undriven or multiply driven net | passed | `make lint`, `make elab` | CI at `bdda73b` |
-| Code coverage | 90 % of lines and branches, the test plan's cover points | 100 % of lines and branches | `make coverage` | CI at `bdda73b` |
-| Formal | proofs at small sizes where the block has ordering, ownership, loss or progress to show | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | CI at `bdda73b` |
-| Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | CI at `bdda73b` |
-| CI time | aims at half an hour | 32 min at `0952f7e` and 40 min at `7fbdee1` on two cores, above the aim (known issue), 23 min at `ae9f49f` on six shared cores and 17 min at `bdda73b` on eight shared cores, each on a fresh clone with an empty `HOME` | `.ci/run` (`make ci`) | Build and Check Flow, section 9.1 |
-| Synthesis, every unit and the stage, 1875 ps | full-size design synthesized and timed, failing paths fixed in the RTL | met in every unit, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 / +36.7 ps, 1 h 2 min and 6.2 GB peak | `make synth` | `aa03c9c`, Build and Check Flow, section 6.5 |
-| Synthesis, every unit of the present RTL | as above | met at both corners in every unit but `mk_axis_out`, least setup slack +2.5 ps (`mk_farrow_est`); `mk_axis_out` -1.4 ps of hold at the macro write pins with ideal clocks; `mk_regs` with its write limits 29,224 cells at +716.0 / +47.4 ps | `make synth-unit UNIT=<unit>` | `0952f7e`, `mk_regs` at `2ab3d29`, Build and Check Flow, section 6.6 |
-| Synthesis, stage and glue of the present RTL | as above | stage 1,983,885 cells at +59.4 / +36.7 ps, glue at +1253.1 / +21.7 ps, no failing endpoint | `make synth-stage-netlist`, `make synth-stage-sta`, `make synth-stage-hold`, `make synth-glue-sta` | `0952f7e`, Build and Check Flow, section 6.6 |
-| Layout, `mk_ingest` whole | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met, +986.3 / +28.5 ps, 0 DRC | `make pnr-unit RUN=mk_ingest` | `146b180` |
-| Layout, `mk_ogcorr` whole | as above | met, +174.6 / +39.2 ps, 0 DRC | `make pnr-unit RUN=mk_ogcorr` | `4942a30` |
-| Layout, `mk_calsched` whole | as above | met, +99.4 / +13.5 ps, 0 DRC, macro pins on their routing tracks | `make pnr-unit RUN=mk_calsched` | `146b180` |
-| Layout, `mk_guard_resid` (8.9 % of `mk_guard`) | as above | met, +72.2 / +45.4 ps, 0 DRC | `make pnr-unit RUN=mk_guard_resid` | `157ea5c` |
-| Layout, `mk_pbank_div` (9.0 % of `mk_pbank`) | as above | met, +688.0 / +28.5 ps, 0 DRC | `make pnr-unit RUN=mk_pbank_div` | `157ea5c` |
-| Layout, `mk_gsi_agsi` at one slot (0.6 % of the stage) | as above | met, +158.0 / +32.0 ps, 0 DRC | `make pnr-unit RUN=mk_gsi_agsi_slot1` | `157ea5c` |
-| Layout, one `mk_bweq` lane filter (6.9 % of `mk_bweq`) | as above | met, +81.1 / +60.7 ps, 0 DRC | `make pnr-unit RUN=mk_bweq_lane` | `0d1668a` |
-| Layout, `mk_axis_out` whole | as above | met in the sixth attempt, +328.8 / +1.7 ps, 0 DRC, with the macro pins snapped onto their routing tracks and a 5 ps hold repair margin; the earlier attempts stopped at pins off their tracks (`DRT-0255`) or missed hold at the macro write pins (-1.8 ps in the fifth) | `make pnr-unit RUN=mk_axis_out` | `eefbaba`, Build and Check Flow, sections 7.2 and 7.4 |
-| Layout, `mk_regs` whole | as above | met, +279.9 / +52.2 ps, 0 DRC, on its RTL before the write limits | `make pnr-unit RUN=mk_regs` | `0952f7e` |
-| Layout, `mk_cos_lookup` (6.6 % of `mk_farrow_est`) | as above | met, +119.0 / +95.6 ps, 0 DRC | `make pnr-unit RUN=mk_cos_lookup` | `0952f7e` |
-| Layout, `mk_guard_wdog` | as above | no result | `make pnr-unit RUN=mk_guard_wdog` | Build and Check Flow, section 7.5 |
-| Layout, `mk_nlms_loop` (1 of 3 in `mk_nlms`) | as above | met in the second attempt with its port budget from `mk_nlms`, +96.9 / +23.9 ps, 0 DRC; the first, at the unit-port budget, missed setup at 70 output ports (-261.2 ps) | `make pnr-budget RUN=mk_nlms_loop`, `make pnr-unit RUN=mk_nlms_loop` | `fdf5898`, Build and Check Flow, sections 7.2.1 and 7.4 |
-| Layout, `mk_nlms_norm` (1 of 3 in `mk_nlms`) | as above | met, +3.7 / +24.9 ps, 0 DRC | `make pnr-unit RUN=mk_nlms_norm` | `0952f7e` |
-| Layout, `mk_gsi_pass1_slot2` (Pass 1 slot 2, 2.0 % of the stage) | as above | met in the second attempt with its port budget from the stage netlist, +34.2 / +32.9 ps, 0 DRC; the first, at the unit-port budget, missed setup at 74 endpoints from input ports (-190.2 ps) | `make pnr-budget RUN=mk_gsi_pass1_slot2`, `make pnr-unit RUN=mk_gsi_pass1_slot2` | `6e8736c`, Build and Check Flow, section 7.4 |
-| Layout, `mk_gsi_pass2` (one Pass 2 lane, 2.8 % of the stage) | as above | met, +52.3 / +45.2 ps, 0 DRC, 57,830 cells, 15.6 GB | `make pnr-unit RUN=mk_gsi_pass2` | `6e8736c`, Build and Check Flow, section 7.4 |
-| Layout, `mk_guard` and `mk_pbank` whole | as above | not run to the end; taken to global routing with port delays from a register clock pin, 0 and 12 hold buffers, setup -35.8 and -83.8 ps; detailed routing not run (about 19.6 and 22.5 GB) | `make pnr-unit RUN=mk_guard`, `make pnr-unit RUN=mk_pbank` (flow to `grt`) | `2aa7d3e`, Build and Check Flow, section 7.5 |
-| Layout, `mk_gsi_pass1` (Pass 1 slot 0, 3.0 % of the stage) | as above | not met in the first attempt, 0 DRC, hold +32.2 ps, setup -198.0 ps at 71 endpoints on paths from the lane select `s_lane` into the window sum | `make pnr-unit RUN=mk_gsi_pass1` | `6e8736c`, Build and Check Flow, section 7.4 |
-| Layout, `mk_guard_oob`, `mk_gsi_agsi` | as above | not run | `make pnr-unit RUN=<run>` | Build and Check Flow, section 7.5 |
-| Gate level, every unit netlist and the glue | the netlist passes one top-level test | `top.smoke` and `top.mode_change` exact in every unit netlist and the glue; `top.bandwidth` and `top.apb_read_timing` (`irq` raised and cleared) exact in every unit netlist and the glue; `top.soak` exact in `mk_farrow_est` and `mk_bweq`; the four tests exact with the `mk_regs` netlist of the write limits | `make gate` | `0952f7e`, `d666040`, `mk_regs` at `2ab3d29`, Build and Check Flow, section 10.4 |
-| Gate level, stage aGSI and Pass 1 slot 0 | as above | `top.smoke` and `top.mode_change` exact, each in stage 1 | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, Build and Check Flow, section 10.4 |
-| Gate level, stage Pass 1 slots 1 and 2, Pass 2 lane, own module | as above | `top.smoke` and `top.mode_change` exact, each in stage 1, and `top.bandwidth` and `top.apb_read_timing` exact with the own module | `make gate GATE_UNITS=stage.<part>` | `d666040`, RTL of `0952f7e`, Build and Check Flow, section 10.4 |
-| X-start, every unit netlist, the stage's own module and the glue wiring | started from X in Icarus, every control output known after reset | passed after resets of one and four edges; a valid that `mk_top` holds low for some cycles after reset is held as long on the bench, and the producer's run checks that hold, the tag valids of `mk_ogcorr` and `mk_bweq` included | `make gate-reset` | `0952f7e`, `d666040`, `14a9fe4` and `2ab3d29`, Build and Check Flow, section 10.4 |
-| X-start, single-reset removals | (no requirement) | 10 of 13 found, the 3 missed cannot reach a port | `make gate-reset-break` | `0952f7e`, Build and Check Flow, section 10.4 |
+| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | 57.83 dB against 58.04 dB, worst spur -86.5 dBFS, plant noise 0.14 LSB rms | `make test T=top.target1_accuracy` | `0952f7e`, `7fbdee1` |
+| Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` | `0952f7e`, `7fbdee1` |
+| Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB | four seeds, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected and flagged | `make test T='top.target3_robustness*'` | `0952f7e`, `7fbdee1` |
+| Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode, readable | 107 cycles for 1,620 beats over 112 mode settings, `LATENCY` reads 107 | `make test T=top.target4_latency` | `0952f7e`, `7fbdee1` |
+| Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every top-level test | `make test` | `bdda73b` |
+| Block-parallel form | convergence shown against a double-precision model | two-pass aGSI-Q with the committed tables 60.9 dB against 61.1 dB for the sequential aGSI in the target 1 case, largest shortfall 0.4 dB | `make study` | `5b19c63` |
+| Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | `bdda73b` |
+| Lint | Verilator `-Wall` and slang clean, every waiver with a reason | passed | `make lint` | `bdda73b` |
+| Elaboration | no latch, loop, undriven or multiply driven net | passed | `make elab` | `bdda73b` |
+| Code coverage | 90 % of lines and branches, the cover points of the test plan | 100 % of lines and branches, every cover point hit | `make coverage` | `bdda73b` |
+| Formal | proofs at small sizes of ordering, ownership, loss and progress | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | `bdda73b` |
+| Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | `bdda73b` |
+| CI time | aims at half an hour | 17 min on eight shared cores, not measured on two | `.ci/run` | `bdda73b` |
+| CI time, two cores | as above | 32 min and 40 min, above the aim | `.ci/run` | `0952f7e`, `7fbdee1` |
+| Synthesis, one whole run | full-size design synthesized and timed, failing paths fixed in the RTL | every unit and the stage met, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 and +36.7 ps, 1 h 2 min, 6.2 GB peak | `make synth` | `aa03c9c` |
+| Synthesis, units of the present RTL | as above | both corners met in every unit but `mk_axis_out`, whose macro write pins miss hold by 1.4 ps with ideal clocks, `mk_regs` with its write limits 29,224 cells at +716.0 and +47.4 ps | `make synth-unit UNIT=<unit>` | `0952f7e`, `mk_regs` at `2ab3d29` |
+| Synthesis, stage and glue of the present RTL | as above | stage at +59.4 and +36.7 ps, glue at +1253.1 and +21.7 ps | `make synth-stage-netlist`, `make synth-glue-netlist`, then `make synth-stage-sta`, `make synth-stage-hold`, `make synth-glue-sta` | netlists at `0952f7e`, timed at `d666040` |
+| Layout, met | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | 14 runs met with 0 DRC, five whole units and nine modules, least setup slack +3.7 ps (`mk_nlms_norm`), least hold slack +1.7 ps (`mk_axis_out`) | `make pnr-unit RUN=<run>`, with `make pnr-budget RUN=<run>` first for the three runs with a port budget | `4942a30` (`mk_ogcorr`), `157ea5c` (`mk_guard_resid`, `mk_pbank_div`, `mk_gsi_agsi_slot1`), `0d1668a` (`mk_bweq_lane`), `0952f7e` (`mk_regs`, `mk_cos_lookup`, `mk_nlms_norm`), `fdf5898` (`mk_nlms_loop`), `6e8736c` (`mk_gsi_pass1_slot2`, `mk_gsi_pass2`), `146b180` (`mk_ingest`, `mk_calsched`), `eefbaba` (`mk_axis_out`) |
+| Layout, `mk_regs` of the write limits | as above | not run, the `mk_regs` layout is of its RTL before the write limits | `make pnr-unit RUN=mk_regs` | `0952f7e` |
+| Layout, `mk_guard` and `mk_pbank` whole | as above | not run to the end, taken to global routing with port delays from a register clock pin, 0 and 12 hold buffers, setup -35.8 and -83.8 ps, detailed routing not run (about 19.6 and 22.5 GB) | `make pnr-unit RUN=mk_guard`, `make pnr-unit RUN=mk_pbank` (flow to `grt`) | `2aa7d3e` |
+| Layout, `mk_gsi_pass1` (Pass 1 slot 0, 3.0 % of the stage) | as above | not met in the first attempt, 0 DRC, hold +32.2 ps, setup -198.0 ps at 71 endpoints on paths from the lane select `s_lane` into the window sum | `make pnr-unit RUN=mk_gsi_pass1` | `6e8736c` |
+| Layout, other modules | as above | `mk_guard_wdog` has no kept result of its second attempt, `mk_guard_oob` and `mk_gsi_agsi` at three slots were not run | `make pnr-unit RUN=<run>` | none |
+| Gate level, unit netlists and glue | the netlist passes one top-level test | `top.smoke`, `top.mode_change`, `top.bandwidth` and `top.apb_read_timing` exact with every unit netlist and the glue, `top.soak` exact with `mk_farrow_est` and `mk_bweq`, the four tests exact with the `mk_regs` netlist of the write limits | `make gate` | `0952f7e`, `d666040`, `mk_regs` at `2ab3d29` |
+| Gate level, stage netlist | as above | `top.smoke` and `top.mode_change` exact with each kept module in stage 1, the four tests exact with the own module of the stage | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, `d666040` |
+| X-start | from X in Icarus, every control output known after reset | passed with resets of one and four edges for every unit netlist, the own module of the stage and the glue wiring | `make gate-reset` | `d6e63f4`, `14a9fe4`, `2ab3d29`, three netlists before `d6e63f4` |
+| X-start, single-reset removals | (no requirement) | 10 of 13 found, the 3 missed never reach a port | `make gate-reset-break` | `d6e63f4`, `14a9fe4` |
 
-The 13 known failures are twelve estimator runs at Msigma 63 or with the
-bandwidth model and LMS at the step size of the method paper, which miss the
-target 2 figure. They and every other open item are listed in the
-Merak-TIADC Known Issues (`doc/known_issues.rst`).
+## 5. Known Issues
 
-## Use
-
-`make ci` is the command that continuous integration runs (through
-`.ci/run`). It creates a Python environment in `build/venv` and runs lint,
-the coefficient check, the model tests, every unit testbench, the top-level
-tests with their comparison against the bit-accurate model, the elaboration
-checks, the formal proofs, the mutants and coverage. `make help` lists the
-targets, and the Merak-TIADC Build and Check Flow (`doc/flow.rst`)
-describes them.
-
-`make synth` synthesizes each unit of `mk_top` once at full size, and the
-stage once with its Pass 1 slots, Pass 2 lanes and aGSI unit kept as modules,
-because six full stages do not fit a 24 GB machine flat. It times each
-netlist with OpenSTA for setup at the slow corner and hold at the fast
-corner, and times the glue of `mk_top` against a register on every unit
-port. No path is timed through two units, and stages 2 to 6 are not
-synthesized apart from stage 1. `make synth` does not fail on a negative
-slack, so its table must be read (Build and Check Flow, section 6).
-
-`make pnr` lays out, from one config (`syn/config.mk`), the units of up to
-70,000 cells whole (`mk_ingest`, `mk_ogcorr`, `mk_calsched`,
-`mk_axis_out`, `mk_regs`, `mk_guard` and `mk_pbank`, three of them with
-floorplans of their own). The larger units have no parameter for fewer lanes
-or slots and go as the modules they contain, and `mk_guard` and `mk_pbank`
-also do: `mk_pbank_div`, `mk_cos_lookup` of `mk_farrow_est`,
-`mk_guard_resid`, `mk_guard_wdog` and `mk_guard_oob`, `mk_nlms_loop` and
-`mk_nlms_norm`, and one `mk_bweq` lane filter. A stage with fewer lanes does
-not fit its latency at full filter length, so the stage goes as the modules
-that its synthesis keeps: Pass 1 slots 0 and 2, one Pass 2 lane, and aGSI at
-three slots and at one. The runs of `mk_nlms_loop` and of the stage
-modules take their port delays from the logic of their unit around them,
-which `make pnr-budget` measures on the unit netlist. The whole `mk_guard`
-and `mk_pbank` take the budgets between units of `syn/constraint.sdc` from a
-register clock pin of the unit, and the other runs take them from the ideal
-clock edge. After macro placement every register-file macro is turned and
-moved so that its pins lie on their routing tracks. Every run synthesizes its
-RTL again, and the logic of a unit outside its modules has no layout (Build
-and Check Flow, section 7).
-
-`make gate` runs `top.smoke`, `top.mode_change`, `top.bandwidth` and
-`top.apb_read_timing` with the netlists of one or a few units in an otherwise
-RTL design, and with one kept module of the stage netlist at a time in stage
-1, and compares every beat with the model.
-`make gate-reset` starts each unit netlist alone from X in Icarus and checks
-the wiring of the glue (Build and Check Flow, section 10). Both run outside
-CI.
-
-The specification is the Merak-TIADC Interface Specification
-(`doc/interface.rst`, ports, registers and behaviour), with the Datapath and
-Unit Contract, the Estimator and the Parameter Bank documents in `doc/`.
-
-## Layout
-
-| Folder | Contents |
-|---|---|
-| `rtl/` | Verilog-2005 RTL, `mk_top.f` (whole design) and a file list per unit (`mk_gsi_stage.f` for one stage), generated coefficient tables |
-| `dv/tb/`, `dv/unit/` | top-level and unit testbenches |
-| `dv/sva/`, `dv/formal/` | bound assertion checkers, SymbiYosys proofs |
-| `dv/sim_models/` | simulation models of the ASAP7 register-file macros |
-| `dv/model/` | double-precision and bit-accurate NumPy models |
-| `dv/mutants/` | mutant table and fault operators |
-| `dv/gate/` | gate-level simulation and X-start reset check |
-| `doc/` | specification and reports (reStructuredText) |
-| `syn/` | OpenROAD flow configuration, constraints and timing scripts |
-| `scripts/` | coefficient design, test, coverage and mutant runners |
-| `include/` | register header |
+Every open item is listed with its reason in the Merak-TIADC Known Issues.
+The 13 known failures of `make test` are twelve estimator runs at Msigma 63
+or in the bandwidth model and one LMS run at the step size of the method
+paper, which miss the target 2 figure while their output equals the model.
+The layouts of section 4 that have not met every check, the CI time on two
+cores and the gate-level runs, which cover the design one part at a time,
+are open as well. Cascaded timing and bandwidth compensation, the first item
+of the later work, is not built.

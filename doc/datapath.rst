@@ -434,9 +434,10 @@ LEF and Liberty views as a black box.
 
 The exact estimator and guard arithmetic, with the cycle at which each
 reserved sample reads and writes parameters, is given in the Estimator
-specification (``doc/estimator.rst``), and the commit arithmetic and timing in
-the Parameter Bank specification (``doc/bank.rst``). The estimator equations
-follow the method paper (Tsui and Chan, section IV) and are summarized below
+specification, and the commit arithmetic and timing in the Parameter Bank
+specification. The estimator equations
+follow the method paper ("A Novel Iterative Structure for Online Calibration
+of M-Channel Time-Interleaved ADCs", section IV) and are summarized below
 with the commit arithmetic.
 
 * ``e = sigma - sigma_hat`` with ``sigma = c*2^-11`` the reserved code.

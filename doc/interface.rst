@@ -21,9 +21,8 @@ The APB port uses ``rst_n`` as PRESETn, so any clock-domain bridge is placed
 outside the block.
 
 The unit structure, number formats and exact arithmetic are given in the
-Datapath and Unit Contract (``doc/datapath.rst``), and the estimator in the
-Estimator specification (``doc/estimator.rst``) and the Parameter Bank
-specification (``doc/bank.rst``).
+Datapath and Unit Contract, and the estimator in the Estimator specification
+and the Parameter Bank specification.
 
 2. Ports
 ========

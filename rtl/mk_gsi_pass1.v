@@ -60,10 +60,17 @@ module mk_gsi_pass1 #(
     end
   endgenerate
 
-  wire [2*HALF*SAMPLE_W-1:0] taps = {
-    shifted[(HALF+1)*SAMPLE_W+:HALF*SAMPLE_W], shifted[0+:HALF*SAMPLE_W]
-  };
-  reg [SAMPLE_W-1:0] centre_reg;
+  // ---------------------------------------------------------------------------
+  // Window register
+  // ---------------------------------------------------------------------------
+  reg [2*HALF*SAMPLE_W-1:0] taps_reg;
+  reg [       SAMPLE_W-1:0] centre_reg;
+  reg [       SAMPLE_W-1:0] centre_delay_reg;
+
+  always @(posedge clk) begin
+    taps_reg   <= {shifted[(HALF+1)*SAMPLE_W+:HALF*SAMPLE_W], shifted[0+:HALF*SAMPLE_W]};
+    centre_reg <= shifted[HALF*SAMPLE_W+:SAMPLE_W];
+  end
 
   // ---------------------------------------------------------------------------
   // Filter, two clocks
@@ -79,15 +86,15 @@ module mk_gsi_pass1 #(
       .TAPS_1     (TAPS)
   ) filter_i (
       .clk      (clk),
-      .s_samples(taps),
+      .s_samples(taps_reg),
       .s_table  (1'b0),
       .m_value  (m_rg),
       .m_clip   (m_rg_clip)
   );
 
   always @(posedge clk) begin
-    centre_reg <= shifted[HALF*SAMPLE_W+:SAMPLE_W];
-    m_centre   <= centre_reg;
+    centre_delay_reg <= centre_reg;
+    m_centre         <= centre_delay_reg;
   end
 
 endmodule

@@ -223,14 +223,37 @@ module mk_gsi_stage #(
   wire [SLOTS-1:0] rg_clip;
   wire [SLOTS*X_W-1:0] centre;
 
+  // The window is taken one clock early from the entries below its own, with
+  // rst_n in the valid bits, and registered in Pass 1 so that the lane select
+  // and the filter sum get a clock each.
+  localparam integer P1_ENTRIES = AT_P1A + Q_BACK + 1;
+
+  wire [P1_ENTRIES-1:0] p1_valid;
+
+  genvar valid_entry;
+  generate
+    for (valid_entry = 0; valid_entry < P1_ENTRIES; valid_entry = valid_entry + 1) begin : g_valid
+      if (valid_entry == 0) begin : g_input
+        assign p1_valid[valid_entry] = rst_n && tag_in[TAG_VALID];
+      end else begin : g_history
+        assign p1_valid[valid_entry] = rst_n && tag_hist_reg[(valid_entry-1)*TAG_W+TAG_VALID];
+      end
+    end
+  endgenerate
+
   genvar sample;
   generate
     for (sample = 0; sample < P1_SPAN; sample = sample + 1) begin : g_p1_window
       localparam integer POSITION = P1_FIRST + sample;
       localparam integer ENTRY = AT_P1A + Q_BACK - POSITION / LANE_COUNT;
-      assign p1_window[sample*X_W+:X_W] =
-          x_hist_reg[ENTRY*BLOCK_W+(POSITION%LANE_COUNT)*X_W+:X_W]
-          & {X_W{tag_hist_reg[ENTRY*TAG_W+TAG_VALID]}};
+      localparam integer LANE = POSITION % LANE_COUNT;
+
+      if (ENTRY == 0) begin : g_input
+        assign p1_window[sample*X_W+:X_W] = x_in[LANE*X_W+:X_W] & {X_W{p1_valid[ENTRY]}};
+      end else begin : g_history
+        assign p1_window[sample*X_W+:X_W] =
+            x_hist_reg[(ENTRY-1)*BLOCK_W+LANE*X_W+:X_W] & {X_W{p1_valid[ENTRY]}};
+      end
     end
   endgenerate
 
@@ -254,7 +277,7 @@ module mk_gsi_stage #(
       ) pass1_i (
           .clk      (clk),
           .s_window (p1_window[LOW_LANE*X_W+:SPAN*X_W]),
-          .s_lane   (slot_hist_reg[(AT_P1A*SLOTS+slot_index)*SLOT_W+:LANE_W]),
+          .s_lane   (slot_hist_reg[((AT_P1A-1)*SLOTS+slot_index)*SLOT_W+:LANE_W]),
           .m_rg     (rg[slot_index*X_W+:X_W]),
           .m_rg_clip(rg_clip[slot_index]),
           .m_centre (centre[slot_index*X_W+:X_W])

@@ -11,24 +11,26 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # -----------------------------------------------------------------------------
 # Budgets from the stage
 # -----------------------------------------------------------------------------
-# Every port of g_pass1[0].pass1_i meets a register of mk_gsi_stage, so the
-# budgets between units do not apply. The figures are the worst delays of the
-# stage logic at each port, from make pnr-budget on the stage netlist of
-# make synth-stage, setup at the slow corner and hold at the fast corner.
+# Every port of g_pass1[0].pass1_i meets a register of mk_gsi_stage or, for
+# the newest window samples, a stage input, so the budgets between units do
+# not apply. The figures are the worst delays of the stage logic at each port,
+# input delays of syn/constraint.sdc included, from make pnr-budget on the
+# stage netlist of make synth-stage, setup at the slow corner and hold at the
+# fast corner.
 #   lane_q         clock-to-Q of slot_hist_reg (s_lane)
-#   window_logic   x_hist_reg and the buffered tag valid bit through the
-#                  valid gate (s_window)
+#   window_logic   the valid bit of s_x_tag, buffered, through the valid gate
+#                  of x_hist_reg or s_x_data (s_window)
 #   agsi_logic     aGSI logic from m_rg and m_centre into its registers,
 #                  with setup (worst of both)
 #   clip_setup     setup of rg_clip_a_reg in the aGSI unit (m_rg_clip)
 #   *_hold         the same at the fast corner, shortest path, with the
 #                  hold time of the capturing register in place of setup
-set lane_q         110.4
-set window_logic   298.8
-set agsi_logic     1023.2
+set lane_q         107.8
+set window_logic   419.9
+set agsi_logic     1032.5
 set clip_setup     19.3
 set lane_hold      44.0
-set window_hold    57.2
+set window_hold    53.7
 set agsi_hold      -7.0
 set clip_hold      -7.1
 

@@ -33,6 +33,12 @@ lane, which costs four multiplexer levels for slot 0 and fewer for the others.
 A polyphase filter would build the 400-digit tree sixteen times instead of
 three, which is about four times the area of the selects and trees together.
 
+The select works one clock ahead of the tree, on the history entries one
+position younger and on the input block, and its result is registered, so the
+lane fan-out and the tree each have a clock of their own. The valid bits of
+this early window are gated with ``rst_n``, because the histories it stands in
+for are cleared at the same edge.
+
 3. Arithmetic
 =============
 
@@ -81,9 +87,12 @@ the output of block ``b`` is presented in clock 16.
    * - 0
      - b
      - slot assignment, into the histories
+   * - 5
+     - c
+     - Pass 1 window select (block ``c + 4`` at the input)
    * - 6
      - c
-     - window select and Pass 1 carry-save tree (block ``c + 4`` has entered)
+     - Pass 1 carry-save tree
    * - 7
      - c
      - carry-propagate add, rounding and saturation to ``Rg``, aGSI taps by
@@ -180,8 +189,9 @@ The full configuration contains the arithmetic listed below.
      - 3
      - up to 13 products and ``Rg``, 42-bit sum
    * - History and pipeline registers
-     - about 24,000
-     - flip-flops
+     - about 29,000
+     - flip-flops, 28,872 in the netlist of ``make synth-stage-netlist`` at
+       ``19f82e7``
 
 7. Verification
 ===============

@@ -33,12 +33,19 @@ TAG_ITER_LSB, TAG_WINV, TAG_EVT_LSB = 4, 7, 8
 TAG_RES_LSB, TAG_CLIP_LSB = 12, 28
 PAD_BLOCKS = 16
 
-# Vector sets: name, seed, cycles, mid-stream reset (start, length)
+# Vector sets: name, seed, cycles, mid-stream reset (start, length). The
+# gap and slot sets take their length from their episode lists.
 SETS = [
     ("mixed", 11, 3000, (1700, 1)),
     ("saturate", 23, 2000, (900, 3)),
     ("rounding", 37, 600, (0, 0)),
+    ("reset_edges", 41, 3000, None),
+    ("gap_edges", 53, None, None),
+    ("slot_sweep", 67, None, None),
 ]
+
+# Reserved samples are never closer than the smallest Msigma
+SPACING = 7
 
 
 class Config:
@@ -51,6 +58,14 @@ class Config:
         self.vdf_half = vdf_half
         self.winv_back = -(-(vdf_half + 2 * lpf_half) // lanes)
         self.winv_ahead = -(-(vdf_half + lpf_half) // lanes)
+        self.slots = -(-lanes // SPACING)
+
+    def newest(self, lane):
+        """Block offset of the last sample in the Pass 1 window of a lane."""
+        return (lane + self.lpf_half) // self.lanes
+
+    def oldest(self, lane):
+        return (lane - self.lpf_half) // self.lanes
 
 
 # The full stage and a reduced one
@@ -319,6 +334,327 @@ def make_rounding_stimulus(rng, cycles, reset, cfg):
 
 
 # -----------------------------------------------------------------------------
+# Directed sets: resets and window edges
+# -----------------------------------------------------------------------------
+STEPS = [7, 7, 7, 9, 11, 13, 15, 17, 21, 25, 31, 47, 63]
+EDGE_ITERATIONS = [6, 3, 7, 5, 4]
+RESET_EPOCHS = [30, 26, 41, 1, 24, 35, 3, 28, 19, 33, 2, 45, 27, 9, 38, 25, 16, 31, 17, 29]
+RESET_LENGTHS = [1, 2, 1, 3, 4, 1, 6, 2, 9, 1, 3]
+GAP_OFFSETS = range(-5, 6)
+GAP_LENGTHS = (1, 2, 3)
+GAP_EPISODE = 14
+SLOT_EPISODE = 12
+
+
+class Schedule:
+    """Reset, valid, modes and placed reserved samples of a directed set."""
+
+    def __init__(self, cycles):
+        self.rst_n = np.ones(cycles, dtype=np.int64)
+        self.rst_n[:4] = 0
+        self.valid = np.ones(cycles, dtype=bool)
+        self.form = np.zeros(cycles, dtype=np.int64)
+        self.model = np.zeros(cycles, dtype=np.int64)
+        self.iteration = np.full(cycles, 6, dtype=np.int64)
+        self.placed = set()
+        self.closed = set()
+
+    def modes(self, first, last, episode):
+        self.form[first:last] = episode % 2
+        self.model[first:last] = episode // 2 % 2
+        self.iteration[first:last] = EDGE_ITERATIONS[episode % len(EDGE_ITERATIONS)]
+
+    def place(self, position):
+        """Reserve one sample unless it comes closer than SPACING to another."""
+        if all(abs(position - other) >= SPACING for other in self.placed):
+            self.placed.add(position)
+
+    def block(self, block, lanes, cfg):
+        """Reserve exactly these lanes of a block."""
+        for lane in lanes:
+            self.place(cfg.lanes * block + lane)
+        self.closed.add(block)
+
+
+def fill_reserved(rng, schedule, cfg):
+    """Per-block reserved masks: the placed samples, and between them a
+    sequence whose step changes now and then, kept SPACING clear of every
+    placed sample and out of closed blocks."""
+    lanes = cfg.lanes
+    cycles = len(schedule.rst_n)
+    end = cycles * lanes
+    reserved = []
+    step = SPACING
+    position = int(rng.integers(0, SPACING))
+    for target in sorted(schedule.placed) + [end + SPACING]:
+        while position <= target - SPACING:
+            if position // lanes in schedule.closed:
+                position += 1
+                continue
+            reserved.append(position)
+            if rng.random() < 0.05:
+                step = int(rng.choice(STEPS))
+            position += step
+        if target < end:
+            reserved.append(target)
+            position = max(position, target + step)
+    masks = np.zeros(cycles, dtype=np.int64)
+    for position in reserved:
+        masks[position // lanes] |= 1 << (position % lanes)
+    return masks
+
+
+def edge_bank(rng, lanes):
+    bank = np.zeros((4, lanes), dtype=np.int64)
+    bank[0] = rng.integers(int(0.8 * 2**18), int(1.2 * 2**18), lanes)
+    for row, width in ((1, HP1_W), (2, HP2_W), (3, HP3_W)):
+        limit = 2**(width - 2)
+        bank[row] = rng.integers(-limit, limit, lanes)
+    return bank
+
+
+def edge_blocks(rng, schedule, cfg):
+    """Tags, samples and banks of a directed set. Valid blocks carry a smooth
+    signal, so a sample that leaks in from an invalid block, a reset cycle or
+    an earlier epoch, where the samples are full-scale noise, shows at the
+    output."""
+    lanes = cfg.lanes
+    cycles = len(schedule.rst_n)
+    masks = fill_reserved(rng, schedule, cfg)
+
+    n = np.arange(cycles * lanes)
+    phases = rng.uniform(0, 2 * np.pi, 3)
+    freqs = rng.uniform(0.02, 0.45, 3) * np.pi
+    smooth = sum(a * np.cos(f * n + p) for a, f, p in zip((0.3, 0.2, 0.15), freqs, phases))
+    smooth = np.round(smooth * 2**16).astype(np.int64).reshape(cycles, lanes)
+
+    tags = np.zeros(cycles, dtype=object)
+    x = np.zeros((cycles, lanes), dtype=np.int64)
+    y = np.zeros((cycles, lanes), dtype=np.int64)
+    banks = [np.zeros((cycles, 4, lanes), dtype=np.int64) for _ in range(2)]
+    bank_now = [edge_bank(rng, lanes), edge_bank(rng, lanes)]
+    last_use = [-1000, -1000]
+    bank_sel = 0
+
+    for t in range(cycles):
+        # bank flips, idle bank rewritten once no block in flight can read it
+        if rng.random() < 1 / 60:
+            bank_sel ^= 1
+        other = bank_sel ^ 1
+        if rng.random() < 1 / 30 and t - last_use[other] > 24:
+            bank_now[other] = edge_bank(rng, lanes)
+        last_use[bank_sel] = t
+        for index in range(2):
+            banks[index][t] = bank_now[index]
+
+        # modes, with a few blocks off the mode of their neighbours
+        iteration = int(schedule.iteration[t])
+        if rng.random() < 0.03:
+            iteration = int(rng.integers(0, 8))
+        form = int(schedule.form[t]) ^ int(rng.random() < 0.03)
+        model = int(schedule.model[t]) ^ int(rng.random() < 0.03)
+        valid = int(schedule.valid[t])
+
+        tag = valid << TAG_VALID
+        tag |= bank_sel << TAG_BANK
+        tag |= model << TAG_MODEL
+        tag |= form << TAG_FORM
+        tag |= iteration << TAG_ITER_LSB
+        if rng.random() < 0.05:
+            tag |= int(rng.integers(0, 16)) << TAG_EVT_LSB
+        if rng.random() < 0.05:
+            tag |= int(rng.integers(0, 1 << 16)) << TAG_CLIP_LSB
+        tag |= int(masks[t]) << TAG_RES_LSB
+        tags[t] = tag
+
+        # samples, reserved lanes hold the previous iterate or zero
+        if valid and schedule.rst_n[t]:
+            xs = smooth[t] + rng.integers(-2**9, 2**9, lanes)
+            if rng.random() < 0.5:
+                xs = np.where([masks[t] >> lane & 1 for lane in range(lanes)], 0, xs)
+            ys = np.clip(xs + rng.integers(-2**12, 2**12, lanes), -2**17, 2**17 - 1)
+        else:
+            xs = rng.integers(-2**17, 2**17, lanes)
+            ys = rng.integers(-2**17, 2**17, lanes)
+        x[t] = xs
+        y[t] = ys
+    return tags, x, y, banks
+
+
+def make_reset_edges(rng, cycles, cfg):
+    """Resets of one to nine clocks between epochs of 1 to 45 blocks, with
+    traffic going on through every reset. The first block of each epoch is
+    reserved on a lane that moves from epoch to epoch, so its window and the
+    windows of the next blocks reach back across the reset, and the last
+    block before a reset is reserved on its highest lane. Every fourth epoch
+    starts with a one-block gap, and every fourth ends with one."""
+    lanes = cfg.lanes
+    plan = Schedule(cycles)
+    t = 4
+    episode = 0
+    while t < cycles:
+        epoch = RESET_EPOCHS[episode % len(RESET_EPOCHS)]
+        length = RESET_LENGTHS[episode % len(RESET_LENGTHS)]
+        last = min(t + epoch, cycles)
+        plan.modes(t, last, episode)
+        first = t
+        if episode % 4 == 1:
+            plan.valid[t] = False
+            first = min(t + 1, last - 1)
+        if episode % 4 == 3:
+            plan.valid[last - 1] = False
+        plan.place(lanes * first + 5 * episode % lanes)
+        plan.place(lanes * (last - 1) + lanes - 1)
+
+        reset = slice(last, min(last + length, cycles))
+        plan.rst_n[reset] = 0
+        plan.valid[reset] = rng.random(plan.valid[reset].size) < 0.75
+        t = last + length
+        episode += 1
+    tags, x, y, banks = edge_blocks(rng, plan, cfg)
+    return plan.rst_n, tags, x, y, banks
+
+
+def edge_patterns(cfg):
+    """Reserved lanes of a target block: each lane whose Pass 1 window reaches
+    the newest or the oldest block alone, and the patterns that fill every
+    slot."""
+    lanes = cfg.lanes
+    singles = [lane for lane in range(lanes)
+               if cfg.newest(lane) == cfg.newest(lanes - 1)
+               or cfg.oldest(lane) == cfg.oldest(0)]
+    patterns = [[lane] for lane in singles]
+    for first in range(SPACING):
+        pattern = list(range(first, lanes, SPACING))
+        if len(pattern) == cfg.slots > 1:
+            patterns.append(pattern)
+    high = min(lane for lane in singles if cfg.newest(lane) == cfg.newest(lanes - 1))
+    if cfg.slots > 1 and high >= SPACING:
+        patterns.append([high - SPACING, high])
+    return patterns
+
+
+def make_gap_edges(rng, cycles, cfg):
+    """Valid gaps of one to three blocks that start at every offset from five
+    blocks before to five blocks after a reserved target block, for every
+    pattern of edge_patterns. A gap over the target itself leaves its reserved
+    lanes unused."""
+    patterns = edge_patterns(cfg)
+    episodes = len(patterns) * len(GAP_OFFSETS) * len(GAP_LENGTHS)
+    plan = Schedule(4 + episodes * GAP_EPISODE)
+    episode = 0
+    for pattern in patterns:
+        for offset in GAP_OFFSETS:
+            for length in GAP_LENGTHS:
+                start = 4 + episode * GAP_EPISODE
+                target = start + GAP_EPISODE // 2
+                plan.modes(start, start + GAP_EPISODE, episode)
+                plan.iteration[start:start + GAP_EPISODE] = 6
+                plan.block(target, pattern, cfg)
+                plan.valid[target + offset:target + offset + length] = False
+                episode += 1
+    tags, x, y, banks = edge_blocks(rng, plan, cfg)
+    return plan.rst_n, tags, x, y, banks
+
+
+def slot_targets(cfg):
+    """(lane, slot, pattern, dense pattern) for every lane at every slot it
+    can hold. The dense pattern steps by SPACING, the other by the largest
+    step that still puts the lane in its slot."""
+    targets = []
+    for slot in range(cfg.slots):
+        for lane in range(slot * SPACING, cfg.lanes):
+            if slot == 0:
+                sparse = [lane]
+            else:
+                step = max(s for s in range(SPACING, lane // slot + 1) if s % 2)
+                sparse = list(range(lane - slot * step, cfg.lanes, step))
+            dense = list(range(lane - slot * SPACING, cfg.lanes, SPACING))
+            targets.append((lane, slot, sparse, dense))
+    return targets
+
+
+def make_slot_sweep(rng, cycles, cfg):
+    """Every lane at every slot, in both forms and both models, with the
+    Pass 1 window of the lane whole, with its newest block invalid, with the
+    block before the newest invalid, and with its oldest block invalid. The
+    second and fourth of these use the dense pattern."""
+    targets = slot_targets(cfg)
+    contexts = 4
+    episodes = len(targets) * 4 * contexts
+    plan = Schedule(4 + episodes * SLOT_EPISODE)
+    episode = 0
+    for lane, slot, sparse, dense in targets:
+        for form in range(2):
+            for model in range(2):
+                for context in range(contexts):
+                    start = 4 + episode * SLOT_EPISODE
+                    target = start + SLOT_EPISODE // 2 - 1
+                    span = slice(start, start + SLOT_EPISODE)
+                    plan.form[span] = form
+                    plan.model[span] = model
+                    plan.iteration[span] = EDGE_ITERATIONS[episode % len(EDGE_ITERATIONS)]
+                    plan.block(target, dense if context % 2 else sparse, cfg)
+                    if context == 1:
+                        plan.valid[target + cfg.newest(lane)] = False
+                    if context == 2:
+                        plan.valid[target + cfg.newest(lane) - 1] = False
+                    if context == 3:
+                        plan.valid[target + cfg.oldest(lane)] = False
+                    episode += 1
+    tags, x, y, banks = edge_blocks(rng, plan, cfg)
+    return plan.rst_n, tags, x, y, banks
+
+
+EDGE_MAKERS = {
+    "reset_edges": make_reset_edges,
+    "gap_edges": make_gap_edges,
+    "slot_sweep": make_slot_sweep,
+}
+
+
+def edge_counts(rst_n, tags, expected, stage, cfg):
+    """Reserved lanes compared at the output of an active block, those whose
+    Pass 1 window reached an invalid block or one from before a reset, those
+    with the newest block of the window unreadable, and the fewest compared
+    at any lane and slot."""
+    lanes = cfg.lanes
+    cycles = len(rst_n)
+    epoch = np.cumsum(np.concatenate([[0], np.diff(rst_n) > 0]))
+    readable = np.array([int(tag) & 1 for tag in tags], dtype=bool) & (rst_n == 1)
+    counts = {"compared": 0, "window_edge": 0, "before_reset": 0, "newest_unread": 0}
+    per_slot = {(lane, slot): 0 for slot in range(cfg.slots)
+                for lane in range(slot * SPACING, lanes)}
+
+    def read(block, home):
+        return 0 <= block < cycles and readable[block] and epoch[block] == epoch[home]
+
+    for cycle, (check, tag, _, _) in enumerate(expected):
+        block = cycle - LAT_STAGE
+        if not check or not tag & 1 or min(tag >> TAG_ITER_LSB & 7, 6) < stage:
+            continue
+        reserved = [lane for lane in range(lanes) if tag >> (TAG_RES_LSB + lane) & 1]
+        for slot, lane in enumerate(reserved):
+            counts["compared"] += 1
+            per_slot[(lane, slot)] += 1
+            reach = range(block + cfg.oldest(lane), block + cfg.newest(lane) + 1)
+            if not all(read(other, block) for other in reach):
+                counts["window_edge"] += 1
+            if block + cfg.oldest(lane) < 0 or epoch[block + cfg.oldest(lane)] != epoch[block] \
+                    or not rst_n[block + cfg.oldest(lane)]:
+                counts["before_reset"] += 1
+            if not read(block + cfg.newest(lane), block):
+                counts["newest_unread"] += 1
+    resets = int(np.sum(np.diff(rst_n[3:]) < 0))
+    fewest = min(per_slot.values())
+    return (f"{resets} resets in traffic, {counts['compared']} reserved lanes compared, "
+            f"{counts['window_edge']} with the window reaching an unreadable block, "
+            f"{counts['before_reset']} of them before a reset, "
+            f"{counts['newest_unread']} with its newest block unreadable, "
+            f"at least {fewest} at each of {len(per_slot)} lane and slot pairs")
+
+
+# -----------------------------------------------------------------------------
 # Stage equations over one reset epoch
 # -----------------------------------------------------------------------------
 def stage_epoch(first, last, tags, x, y, banks, stage, cfg):
@@ -450,8 +786,12 @@ def write_words(path, words, bits):
 def write_set(build, name, seed, cycles, reset, cfg):
     lanes = cfg.lanes
     rng = np.random.default_rng(seed)
-    maker = make_rounding_stimulus if name == "rounding" else make_stimulus
-    rst_n, tags, x, y, banks = maker(rng, cycles, reset, cfg)
+    if name in EDGE_MAKERS:
+        rst_n, tags, x, y, banks = EDGE_MAKERS[name](rng, cycles, cfg)
+        cycles = len(rst_n)
+    else:
+        maker = make_rounding_stimulus if name == "rounding" else make_stimulus
+        rst_n, tags, x, y, banks = maker(rng, cycles, reset, cfg)
     expected = expected_stream(rst_n, tags, x, y, banks, STAGE, cfg)
 
     name = f"{name}_{cfg.name}"
@@ -480,6 +820,7 @@ def write_set(build, name, seed, cycles, reset, cfg):
     active = sum(1 for e in expected if e[1] & 1 and min(e[1] >> TAG_ITER_LSB & 7, 6) >= STAGE)
     clipped = sum(bin(e[1] >> TAG_CLIP_LSB & 0xFFFF).count("1") for e in expected)
     print(f"{name}: {cycles} cycles, {active} active blocks, {clipped} clip flags out")
+    print(f"{name}: {edge_counts(rst_n, tags, expected, STAGE, cfg)}")
 
 
 def main():

@@ -19,7 +19,7 @@ module tb_mk_gsi_stage_bench #(
 
   `include "mk_defs.vh"
 
-  localparam int MAX_CYCLES = 4096;
+  localparam int MAX_CYCLES = 8192;
   localparam int BLOCK_W = LANE_COUNT * X_W;
   localparam int BANK_W = LANE_COUNT * (HINV_W + HP1_W + HP2_W + HP3_W);
   localparam int MAX_REPORTS = 10;
@@ -85,6 +85,9 @@ module tb_mk_gsi_stage_bench #(
   int cycles;
   int errors = 0;
   int checked = 0;
+  int active_checked = 0;
+  int edge_checked = 0;
+  int reserved_checked = 0;
 
   function automatic void report(int cycle, string field, int lane, logic [63:0] expected,
                                  logic [63:0] observed);
@@ -95,9 +98,21 @@ module tb_mk_gsi_stage_bench #(
     end
   endfunction
 
+  function automatic logic active(logic [TAG_W-1:0] tag);
+    logic [TAG_ITER_W-1:0] count;
+    count = tag[TAG_ITER_LSB+:TAG_ITER_W];
+    if (count == 3'd7) count = 3'd6;
+    return tag[TAG_VALID] && (int'(count) >= STAGE);
+  endfunction
+
   task automatic check(int cycle);
     if (!exp_check[cycle][0]) return;
     checked++;
+    if (active(exp_tag[cycle])) begin
+      active_checked++;
+      if (exp_tag[cycle][TAG_WINV]) edge_checked++;
+      reserved_checked += $countones(exp_tag[cycle][TAG_RES_LSB+:LANE_COUNT]);
+    end
     if (m_x_tag !== exp_tag[cycle]) report(cycle, "tag", -1, 64'(exp_tag[cycle]), 64'(m_x_tag));
     for (int lane = 0; lane < LANE_COUNT; lane++) begin
       if (m_x_data[lane*X_W+:X_W] !== exp_x[cycle][lane*X_W+:X_W]) begin
@@ -176,6 +191,8 @@ module tb_mk_gsi_stage_bench #(
     passed = (errors == 0 && checked == cycles - 1);
     $display("%s: %0d mismatches in %0d checked cycles of %0d, vectors %s", CONFIG, errors,
              checked, cycles, prefix);
+    $display("%s: %0d active blocks checked, %0d with TAG_WINV, %0d reserved lanes", CONFIG,
+             active_checked, edge_checked, reserved_checked);
     done = 1'b1;
   end
 
@@ -186,7 +203,7 @@ endmodule
 // -----------------------------------------------------------------------------
 module tb_mk_gsi_stage;
 
-  localparam int WATCHDOG = 5000;
+  localparam int WATCHDOG = 9000;
 
   logic clk = 1'b0;
   logic full_done;

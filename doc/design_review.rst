@@ -167,10 +167,14 @@ them.
        but ``mk_nlms.msigma``, in which a busy skip at a constant Msigma of 7
        fails the run), ``top.est_lms_switch`` (``CNT_BUSY_SKIP`` zero at
        Msigma 7), ``top.target2_convergence``,
-       ``mk_nlms_prove`` (``p_one_in_flight``, and ``p_skip_count``, which
-       proves that every busy skip is counted). No bound assertion checks
-       the absence of busy skips, so the rule is checked only by the
-       ``mk_nlms`` runs and ``top.est_lms_switch``.
+       ``mk_nlms_prove`` (``p_one_in_flight``, ``p_skip_count``, which
+       proves that every busy skip is counted, and ``p_skip_only_busy``),
+       the bound assertion ``a_skip_only_busy`` of
+       ``dv/sva/mk_nlms_sva.sv`` (a slot is skipped only when its sub-ADC
+       started an update in the six cycles before its busy test) in every
+       ``mk_nlms`` and top-level run, and ``a_no_skip_at_msigma_7`` of
+       ``dv/sva/mk_top_sva.sv`` (no busy skip while ``MSIGMA`` reads 7 and
+       has read 7 in the 83 cycles before) in every top-level run
    * - R9
      - The stage budget assumed one operation per pipeline stage, which gives
        130 to 178 clocks in total against 120.

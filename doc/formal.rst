@@ -123,6 +123,14 @@ per run.
      - 4
      - pass
      - ``formal``
+   * - A used slot is skipped as busy only when its sub-ADC started an
+       update in the six cycles before its busy test, so sub-ADC slots seven
+       or more cycles apart are never skipped (``p_skip_only_busy``)
+     - mk_nlms
+     - prove
+     - 4
+     - pass
+     - ``formal``
    * - No write-back of an update cancelled by ``est_load``, no lost
        write-back, and the state of a sub-ADC changes only by a load or its
        own write-back (``p_write_model``, ``p_update_count``,
@@ -222,8 +230,8 @@ model in simulation.
 
 Every property is also written as concurrent SVA and runs in Verilator. The
 bound checkers in ``dv/sva`` hold the AXI4-Stream rules, the level bound,
-the spacing and the holdoff. The rest are in the checkers below, bound to the
-units and tracking every item.
+the spacing, the holdoff and the busy-skip rule. The rest are in the
+checkers below, bound to the units and tracking every item.
 
 .. list-table:: Additional bound checkers
    :header-rows: 1

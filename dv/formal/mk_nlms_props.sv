@@ -222,6 +222,42 @@ module mk_nlms_props (
   end
 
   // ---------------------------------------------------------------------------
+  // Updates started by the RTL in the last six cycles
+  // ---------------------------------------------------------------------------
+  localparam int BUSY_SPAN = WRITE_STAGE - TEST_STAGE;
+
+  logic [LANES-1:0] start_lanes;
+  logic [LANES-1:0] start_history_reg[BUSY_SPAN];
+  logic [LANES-1:0] started_recently;
+  logic skip_only_busy;
+
+  always_comb begin
+    start_lanes = '0;
+    started_recently = '0;
+    skip_only_busy = 1'b1;
+    for (int slot = 0; slot < MAX_RESERVED; slot++) begin
+      if (u_dut.slot_start[slot]) start_lanes[u_dut.read_lane[slot*LANE_IDX_W+:LANE_IDX_W]] = 1'b1;
+    end
+    for (int age = 0; age < BUSY_SPAN; age++)
+    started_recently = started_recently | start_history_reg[age];
+    for (int slot = 0; slot < MAX_RESERVED; slot++) begin
+      if (use_reg[slot][TEST_STAGE] && !u_dut.slot_start[slot] &&
+          !started_recently[lane_reg[slot][TEST_STAGE]]) begin
+        skip_only_busy = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int age = 0; age < BUSY_SPAN; age++) start_history_reg[age] <= '0;
+    end else begin
+      start_history_reg[0] <= start_lanes;
+      for (int age = 1; age < BUSY_SPAN; age++) start_history_reg[age] <= start_history_reg[age-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   logic one_in_flight;
@@ -248,6 +284,7 @@ module mk_nlms_props (
       p_write_model : assert (u_dut.slot_write == write);
       p_busy_model : assert (u_dut.busy_reg == busy);
       p_skip_count : assert (inc_busy_skip == skip_count_reg);
+      p_skip_only_busy : assert (skip_only_busy);
       p_update_count : assert (inc_update == write_count_reg);
       p_test_model : assert (nl_test == (started_now & ~cancel_now));
       // No write-back carries an epoch older than the last load.
@@ -387,11 +424,27 @@ module mk_nlms_props (
     end
   end
 
+  // The start history is the started stages of the model.
+  logic history_match;
+
+  always_comb begin
+    history_match = 1'b1;
+    for (int age = 0; age < BUSY_SPAN; age++) begin
+      logic [LANES-1:0] owned;
+      owned = '0;
+      for (int slot = 0; slot < MAX_RESERVED; slot++) begin
+        if (started_reg[slot][TEST_STAGE+1+age]) owned[lane_reg[slot][TEST_STAGE+1+age]] = 1'b1;
+      end
+      if (start_history_reg[age] != owned) history_match = 1'b0;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       h_pipe : assert (pipe_match);
       h_in_flight : assert (count_match);
       h_lanes : assert (lane_match);
+      h_start_history : assert (history_match);
       h_recent_load :
       assert (load_history_reg == '0 ? u_dut.load_age_reg > 5'(RTL_CANCEL_AGE) :
                               u_dut.load_age_reg == load_age);

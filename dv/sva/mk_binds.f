@@ -7,3 +7,4 @@ dv/sva/mk_ingest_sva.sv
 dv/sva/mk_nlms_sva.sv
 dv/sva/mk_pbank_sva.sv
 dv/sva/mk_regs_sva.sv
+dv/sva/mk_top_sva.sv

@@ -121,7 +121,9 @@ them.
        initial state), ``top.valid_gap`` (``CNT_REJ_INVALID`` against the
        strobes that fell into gaps), ``mk_gsi_stage.mixed`` and
        ``mk_gsi_stage.saturate`` (reset in mid-stream and valid gaps),
-       ``mk_nlms.guard`` (invalid-block rejections). The window-invalid flag
+       ``mk_gsi_stage.reset_edges``, ``mk_gsi_stage.gap_edges`` and
+       ``mk_gsi_stage.slot_sweep`` (resets and gaps at the edges of the Pass 1
+       window), ``mk_nlms.guard`` (invalid-block rejections). The window-invalid flag
        is checked on every beat of every top-level run.
    * - R5
      - One beat enters and at most one leaves every clock, so a skid FIFO

@@ -203,7 +203,14 @@ sample and tag bit with a stream that ``gen.py`` computes from the
 specification equations, with the tables cut to the same half-lengths. The
 stimulus covers Msigma changes between 7 and 63, both forms and both models,
 bank changes, iteration counts 0 to 7, valid gaps, saturation of ``Rg``, ``R``,
-``V_l`` and ``x'``, and a reset of one or three clocks in mid-stream. The
+``V_l`` and ``x'``, and a reset of one or three clocks in mid-stream. Three
+sets aim at the edges of the Pass 1 window, which is taken one clock ahead of
+its own entry. ``reset_edges`` gives 111 resets of 1 to 9 clocks in traffic,
+each followed by a reserved block on a lane that steps through all sixteen.
+``gap_edges`` starts valid gaps of 1 to 3 blocks at every offset from -5 to +5
+around a block reserved on lanes 0 to 2 and 13 to 15, and ``slot_sweep`` puts
+every lane at every slot in both forms and both models, with the newest, the
+next and the oldest block of the window invalid in turn. The
 bound checker ``dv/sva/mk_gsi_stage_sva.sv`` checks latency and tag
 pass-through, pass-through of inactive blocks and zero output of invalid
 blocks.

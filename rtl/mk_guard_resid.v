@@ -95,6 +95,10 @@ module mk_guard_resid (
   reg        [MAX_RESERVED*ERR_W-1:0] magnitude;
   reg signed [             ERR_W-1:0] error;
   reg        [             ERR_W-1:0] size;
+  reg        [               ERR_W:0] folded;
+  reg                                 over_ceil;
+  reg                                 over_floor;
+  reg                                 over_thr;
   reg        [        LANE_IDX_W-1:0] lane;
   reg        [               RUN_W:0] run_next;
   integer                             slot;
@@ -106,10 +110,17 @@ module mk_guard_resid (
       size = error[ERR_W-1] ? -error : error;
       magnitude[slot*ERR_W+:ERR_W] = size;
 
+      // Compare the ones' complement of the error, with its sign as a half
+      // LSB, in place of |error|. The order is the same, and the carry chain
+      // of the negation stays off the path into the watchdog.
+      folded = {error ^ {ERR_W{error[ERR_W-1]}}, error[ERR_W-1]};
+      over_ceil = folded > {cfg_outlier_ceil, 1'b0};
+      over_floor = folded > {cfg_outlier_floor, 1'b0};
+      over_thr = {{THR_W - ERR_W{1'b0}}, folded} > {thr_reg, 1'b0};
+
       outlier[slot] = nl_test[slot] & (
-          ((cfg_outlier_ceil != {LEVEL_W{1'b0}}) && (size > cfg_outlier_ceil)) ||
-          (!acq_reg && (cfg_outlier_mult != {MULT_W{1'b0}}) &&
-           ({{THR_W - ERR_W{1'b0}}, size} > thr_reg) && (size > cfg_outlier_floor)));
+          ((cfg_outlier_ceil != {LEVEL_W{1'b0}}) && over_ceil) ||
+          (!acq_reg && (cfg_outlier_mult != {MULT_W{1'b0}}) && over_thr && over_floor));
       accept[slot] = nl_test[slot] & ~outlier[slot];
 
       run_next = {1'b0, run_reg[lane]} + 1'b1;

@@ -210,7 +210,6 @@ module mk_guard_oob (
     end else begin
       hp_reg <= rounded[HP_W-1:0];
     end
-    square_reg <= hp_reg * hp_reg;
   end
 
   // ---------------------------------------------------------------------------
@@ -226,6 +225,18 @@ module mk_guard_oob (
       window_line_reg <= {PIPE{1'b0}};
     end else begin
       window_line_reg <= {window_line_reg[PIPE-2:0], window_valid};
+    end
+  end
+
+  // The square is reset and loads only for a valid window, so the unreset
+  // filter pipeline never puts X on it. Synthesis folds the hold of the power
+  // into its adder, where an X square would reach the power in gate-level
+  // simulation although the update is not taken.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      square_reg <= {SQUARE_W{1'b0}};
+    end else if (window_line_reg[PIPE-2]) begin
+      square_reg <= hp_reg * hp_reg;
     end
   end
 

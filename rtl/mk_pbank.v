@@ -59,6 +59,9 @@ module mk_pbank (
   localparam integer INTERVAL_W = 20;
   localparam integer HOLDOFF_W = 8;
   localparam integer ITEM_W = 5;
+  localparam integer GROUPS = 4;
+  localparam integer GROUP_SIZE = LANES / GROUPS;
+  localparam integer GROUP_W = PAR_W + 2;
   localparam integer SUM_W = PAR_W + 4;
   localparam integer DIV_W = PAR_W - 1;  // divider operands, 2^21 to 2^23
   localparam integer QUO_W = 20;
@@ -71,6 +74,11 @@ module mk_pbank (
   localparam integer HP1_FULL_W = HINV_W + Q1_W - 18;
   localparam integer HP2_FULL_W = HINV_W + Q2_W - 18;
   localparam integer HP3_FULL_W = HINV_W + Q3_W - 18;
+  localparam integer SPLIT_W = 10;  // low part of q in the first product cycle
+  localparam integer LOW_W = HINV_W + SPLIT_W + 1;
+  localparam integer HIGH1_W = HINV_W + Q1_W - SPLIT_W;
+  localparam integer HIGH2_W = HINV_W + Q2_W - SPLIT_W;
+  localparam integer HIGH3_W = HINV_W + Q3_W - SPLIT_W;
 
   localparam [INTERVAL_W-1:0] MIN_INTERVAL = 20'd128;
   localparam [HOLDOFF_W-1:0] HOLDOFF_LOAD = BANK_HOLDOFF[HOLDOFF_W-1:0];
@@ -170,6 +178,7 @@ module mk_pbank (
   reg                   commit_model_reg;
   reg                   commit_cm_reg;
   reg                   mean_reg;
+  reg                   mean_total_reg;
   reg                   issue_reg;
   reg  [    ITEM_W-1:0] issue_item_reg;
   reg                   flip;
@@ -203,6 +212,7 @@ module mk_pbank (
       commit_model_reg  <= 1'b0;
       commit_cm_reg     <= 1'b0;
       mean_reg          <= 1'b0;
+      mean_total_reg    <= 1'b0;
       issue_reg         <= 1'b0;
       issue_item_reg    <= {ITEM_W{1'b0}};
     end else begin
@@ -227,7 +237,8 @@ module mk_pbank (
         commit_model_reg  <= cfg_model;
         commit_cm_reg     <= cfg_cm_remove;
       end
-      mean_reg <= start;
+      mean_reg       <= start;
+      mean_total_reg <= mean_reg;
 
       // Item issue
       if (mean_reg) begin
@@ -396,6 +407,44 @@ module mk_pbank (
   assign target_beta  = raw_beta[target_reg];
   assign target_phi   = raw_phi[target_reg];
 
+  // Group sums in S+1, total in S+2
+  wire [GROUPS*GROUP_W-1:0] beta_group;
+  wire [GROUPS*GROUP_W-1:0] phi_group;
+  reg  [GROUPS*GROUP_W-1:0] beta_group_reg;
+  reg  [GROUPS*GROUP_W-1:0] phi_group_reg;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg signed [GROUP_W-1:0] beta_part;
+      reg signed [GROUP_W-1:0] phi_part;
+      integer member;
+
+      always @(*) begin
+        beta_part = {GROUP_W{1'b0}};
+        phi_part  = {GROUP_W{1'b0}};
+        for (
+            member = group * GROUP_SIZE; member < (group + 1) * GROUP_SIZE; member = member + 1
+        ) begin
+          beta_part = beta_part + {{(GROUP_W - PAR_W) {target_beta[member*PAR_W+PAR_W-1]}},
+                                   target_beta[member*PAR_W+:PAR_W]};
+          phi_part = phi_part + {{(GROUP_W - PAR_W) {target_phi[member*PAR_W+PAR_W-1]}},
+                                 target_phi[member*PAR_W+:PAR_W]};
+        end
+      end
+
+      assign beta_group[group*GROUP_W+:GROUP_W] = beta_part;
+      assign phi_group[group*GROUP_W+:GROUP_W]  = phi_part;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (mean_reg) begin
+      beta_group_reg <= beta_group;
+      phi_group_reg  <= phi_group;
+    end
+  end
+
   reg signed [SUM_W-1:0] beta_sum;
   reg signed [SUM_W-1:0] phi_sum;
   integer index;
@@ -403,11 +452,11 @@ module mk_pbank (
   always @(*) begin
     beta_sum = {SUM_W{1'b0}};
     phi_sum  = {SUM_W{1'b0}};
-    for (index = 0; index < LANES; index = index + 1) begin
-      beta_sum = beta_sum + {{(SUM_W - PAR_W) {target_beta[index*PAR_W+PAR_W-1]}},
-                             target_beta[index*PAR_W+:PAR_W]};
-      phi_sum = phi_sum + {{(SUM_W - PAR_W) {target_phi[index*PAR_W+PAR_W-1]}},
-                           target_phi[index*PAR_W+:PAR_W]};
+    for (index = 0; index < GROUPS; index = index + 1) begin
+      beta_sum = beta_sum + {{(SUM_W - GROUP_W) {beta_group_reg[index*GROUP_W+GROUP_W-1]}},
+                             beta_group_reg[index*GROUP_W+:GROUP_W]};
+      phi_sum = phi_sum + {{(SUM_W - GROUP_W) {phi_group_reg[index*GROUP_W+GROUP_W-1]}},
+                           phi_group_reg[index*GROUP_W+:GROUP_W]};
     end
   end
 
@@ -416,8 +465,14 @@ module mk_pbank (
   // verilator lint_on UNUSEDSIGNAL
   reg signed [PAR_W-1:0] phi_mean_reg;
 
+  // Item 0 enters in S+2 and reads pm before it is formed. A gain item never
+  // uses q1, so only items from 1 on need the new pm. Reset keeps the value
+  // that item 0 reads known.
   always @(posedge clk) begin
-    if (mean_reg) begin
+    if (!rst_n) begin
+      beta_mean_reg <= {PAR_W{1'b0}};
+      phi_mean_reg  <= {PAR_W{1'b0}};
+    end else if (mean_total_reg) begin
       beta_mean_reg <= commit_cm_reg ? beta_sum[SUM_W-1:4] : {PAR_W{1'b0}};
       phi_mean_reg  <= (commit_cm_reg && !commit_model_reg) ? phi_sum[SUM_W-1:4] : {PAR_W{1'b0}};
     end
@@ -435,22 +490,6 @@ module mk_pbank (
   assign issue_lane = issue_item_reg[ITEM_W-1:1];
   assign issue_beta = target_beta[issue_lane*PAR_W+:PAR_W];
   assign issue_phi  = target_phi[issue_lane*PAR_W+:PAR_W];
-
-  reg signed [COEF_W-1:0] k1;
-  reg signed [COEF_W-1:0] k2;
-  reg signed [COEF_W-1:0] k3;
-
-  always @(*) begin
-    if (commit_model_reg) begin
-      k1 = K1_BANDWIDTH;
-      k2 = K2_BANDWIDTH;
-      k3 = K3_BANDWIDTH;
-    end else begin
-      k1 = K1_TIMING;
-      k2 = K2_TIMING;
-      k3 = K3_TIMING;
-    end
-  end
 
   // Stage F0: phi' and the gain divisor
   reg                      f1_valid_reg;
@@ -535,8 +574,9 @@ module mk_pbank (
 
   assign cube        = f2_q2_reg * f2_q1_reg;
   assign cube_round  = (cube + (1 <<< 21)) >>> 22;
-  assign term1       = k1 * f2_q1_reg;
-  assign term2       = k2 * f2_q2_reg;
+  // One constant product for each model, so that neither is a full multiplier
+  assign term1       = commit_model_reg ? K1_BANDWIDTH * f2_q1_reg : K1_TIMING * f2_q1_reg;
+  assign term2       = commit_model_reg ? K2_BANDWIDTH * f2_q2_reg : K2_TIMING * f2_q2_reg;
   assign term1_round = (term1 + (1 <<< 19)) >>> 20;
   assign term2_round = (term2 + (1 <<< 19)) >>> 20;
 
@@ -572,7 +612,7 @@ module mk_pbank (
   // verilator lint_off UNUSEDSIGNAL
   wire signed [COEF_W+Q3_W-1:0] term3_round;
   // verilator lint_on UNUSEDSIGNAL
-  assign term3       = k3 * f3_q3_reg;
+  assign term3       = commit_model_reg ? K3_BANDWIDTH * f3_q3_reg : K3_TIMING * f3_q3_reg;
   assign term3_round = (term3 + (1 <<< 19)) >>> 20;
 
   always @(posedge clk) begin
@@ -643,15 +683,49 @@ module mk_pbank (
       .m_side (quo_side)
   );
 
-  // Round half up to 18 fraction bits
-  reg               r_valid_reg;
-  reg  [   G_W-1:0] r_quo_reg;
-  reg  [SIDE_W-1:0] r_side_reg;
-
+  // ---------------------------------------------------------------------------
+  // Back end: offset term and hinv powers
+  // ---------------------------------------------------------------------------
+  wire [ITEM_W-1:0] quo_item;
+  wire [  Q1_W-1:0] quo_q1;
+  wire [  Q2_W-1:0] quo_q2;
+  wire [  Q3_W-1:0] quo_q3;
   // verilator lint_off UNUSEDSIGNAL
   wire [   QUO_W:0] quo_plus;
   // verilator lint_on UNUSEDSIGNAL
+  wire [   G_W-1:0] quo_round;
+
+  assign {quo_item, quo_q1, quo_q2, quo_q3} = quo_side;
   assign quo_plus = {1'b0, quo} + 1'b1;
+  assign quo_round = quo_plus[QUO_W:1];
+
+  // Stage R: round half up to 18 fraction bits, alpha, first half of hinv*q
+  // Each hinv*q is split at bit SPLIT_W of q, so the two partial products
+  // are formed here and summed in stage B1.
+  wire signed [HIGH1_W-1:0] hp1_high;
+  wire signed [HIGH2_W-1:0] hp2_high;
+  wire signed [HIGH3_W-1:0] hp3_high;
+  wire signed [  LOW_W-1:0] hp1_low;
+  wire signed [  LOW_W-1:0] hp2_low;
+  wire signed [  LOW_W-1:0] hp3_low;
+
+  assign hp1_high = $signed(quo_round) * $signed(quo_q1[Q1_W-1:SPLIT_W]);
+  assign hp2_high = $signed(quo_round) * $signed(quo_q2[Q2_W-1:SPLIT_W]);
+  assign hp3_high = $signed(quo_round) * $signed(quo_q3[Q3_W-1:SPLIT_W]);
+  assign hp1_low  = $signed(quo_round) * $signed({1'b0, quo_q1[SPLIT_W-1:0]});
+  assign hp2_low  = $signed(quo_round) * $signed({1'b0, quo_q2[SPLIT_W-1:0]});
+  assign hp3_low  = $signed(quo_round) * $signed({1'b0, quo_q3[SPLIT_W-1:0]});
+
+  reg                      r_valid_reg;
+  reg        [    G_W-1:0] r_quo_reg;
+  reg        [ ITEM_W-1:0] r_item_reg;
+  reg        [  PAR_W-1:0] r_alpha_reg;
+  reg signed [HIGH1_W-1:0] r_hp1_high_reg;
+  reg signed [HIGH2_W-1:0] r_hp2_high_reg;
+  reg signed [HIGH3_W-1:0] r_hp3_high_reg;
+  reg signed [  LOW_W-1:0] r_hp1_low_reg;
+  reg signed [  LOW_W-1:0] r_hp2_low_reg;
+  reg signed [  LOW_W-1:0] r_hp3_low_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -662,27 +736,28 @@ module mk_pbank (
   end
 
   always @(posedge clk) begin
-    r_quo_reg  <= quo_plus[QUO_W:1];
-    r_side_reg <= quo_side;
+    r_quo_reg      <= quo_round;
+    r_item_reg     <= quo_item;
+    r_alpha_reg    <= target_alpha[quo_item[ITEM_W-1:1]*PAR_W+:PAR_W];
+    r_hp1_high_reg <= hp1_high;
+    r_hp2_high_reg <= hp2_high;
+    r_hp3_high_reg <= hp3_high;
+    r_hp1_low_reg  <= hp1_low;
+    r_hp2_low_reg  <= hp2_low;
+    r_hp3_low_reg  <= hp3_low;
   end
 
-  // ---------------------------------------------------------------------------
-  // Back end: offset term and hinv powers
-  // ---------------------------------------------------------------------------
-  wire        [ITEM_W-1:0] r_item;
-  wire signed [  Q1_W-1:0] r_q1;
-  wire signed [  Q2_W-1:0] r_q2;
-  wire signed [  Q3_W-1:0] r_q3;
-  wire        [ PAR_W-1:0] r_alpha;
-
-  assign {r_item, r_q1, r_q2, r_q3} = r_side_reg;
-  assign r_alpha = target_alpha[r_item[ITEM_W-1:1]*PAR_W+:PAR_W];
-
-  // o = rnd(-alpha*g, 11) + 2^12, with 2^12 folded in before the shift
+  // Stage B1: o = rnd(-alpha*g, 11) + 2^12, with 2^12 folded in before the shift
   wire signed [O_PROD_W-1:0] offset_product;
   // verilator lint_off UNUSEDSIGNAL
   wire signed [O_PROD_W-1:0] offset_shifted;
   // verilator lint_on UNUSEDSIGNAL
+  wire signed [HINV_W+Q1_W-1:0] hp1_upper;
+  wire signed [HINV_W+Q2_W-1:0] hp2_upper;
+  wire signed [HINV_W+Q3_W-1:0] hp3_upper;
+  wire signed [HINV_W+Q1_W-1:0] hp1_lower;
+  wire signed [HINV_W+Q2_W-1:0] hp2_lower;
+  wire signed [HINV_W+Q3_W-1:0] hp3_lower;
   wire signed [HINV_W+Q1_W-1:0] hp1_product;
   wire signed [HINV_W+Q2_W-1:0] hp2_product;
   wire signed [HINV_W+Q3_W-1:0] hp3_product;
@@ -692,14 +767,20 @@ module mk_pbank (
   wire signed [HINV_W+Q3_W-1:0] hp3_shifted;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign offset_product = -($signed(r_alpha) * $signed({1'b0, r_quo_reg}));
+  assign offset_product = -($signed(r_alpha_reg) * $signed({1'b0, r_quo_reg}));
   assign offset_shifted = (offset_product + (1 <<< 10) + (1 <<< 23)) >>> 11;
-  assign hp1_product    = $signed(r_quo_reg) * r_q1;
-  assign hp2_product    = $signed(r_quo_reg) * r_q2;
-  assign hp3_product    = $signed(r_quo_reg) * r_q3;
-  assign hp1_shifted    = (hp1_product + (1 <<< 17)) >>> 18;
-  assign hp2_shifted    = (hp2_product + (1 <<< 17)) >>> 18;
-  assign hp3_shifted    = (hp3_product + (1 <<< 17)) >>> 18;
+  assign hp1_upper = {r_hp1_high_reg, {SPLIT_W{1'b0}}};
+  assign hp2_upper = {r_hp2_high_reg, {SPLIT_W{1'b0}}};
+  assign hp3_upper = {r_hp3_high_reg, {SPLIT_W{1'b0}}};
+  assign hp1_lower = {{(HINV_W + Q1_W - LOW_W) {r_hp1_low_reg[LOW_W-1]}}, r_hp1_low_reg};
+  assign hp2_lower = {{(HINV_W + Q2_W - LOW_W) {r_hp2_low_reg[LOW_W-1]}}, r_hp2_low_reg};
+  assign hp3_lower = {{(HINV_W + Q3_W - LOW_W) {r_hp3_low_reg[LOW_W-1]}}, r_hp3_low_reg};
+  assign hp1_product = hp1_upper + hp1_lower;
+  assign hp2_product = hp2_upper + hp2_lower;
+  assign hp3_product = hp3_upper + hp3_lower;
+  assign hp1_shifted = (hp1_product + (1 <<< 17)) >>> 18;
+  assign hp2_shifted = (hp2_product + (1 <<< 17)) >>> 18;
+  assign hp3_shifted = (hp3_product + (1 <<< 17)) >>> 18;
 
   reg                         b1_valid_reg;
   reg        [    ITEM_W-1:0] b1_item_reg;
@@ -718,7 +799,7 @@ module mk_pbank (
   end
 
   always @(posedge clk) begin
-    b1_item_reg <= r_item;
+    b1_item_reg <= r_item_reg;
     b1_quo_reg  <= r_quo_reg;
     b1_o_reg    <= offset_shifted[O_W-1:0];
     b1_hp1_reg  <= hp1_shifted[HP1_FULL_W-1:0];

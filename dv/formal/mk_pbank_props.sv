@@ -251,8 +251,7 @@ module mk_pbank_props (
     pipe_ok = pipe_ok && stage_ok(u_dut.f4_valid_reg, u_dut.f4_item_reg, ISSUE_FIRST + 4);
     pipe_ok = pipe_ok &&
         stage_ok(u_dut.div_valid_reg, u_dut.div_side_reg[SIDE_ITEM_LSB+:5], ISSUE_FIRST + 5);
-    pipe_ok = pipe_ok &&
-        stage_ok(u_dut.r_valid_reg, u_dut.r_side_reg[SIDE_ITEM_LSB+:5], WRITE_FIRST - 1);
+    pipe_ok = pipe_ok && stage_ok(u_dut.r_valid_reg, u_dut.r_item_reg, WRITE_FIRST - 1);
     pipe_ok = pipe_ok && stage_ok(u_dut.b1_valid_reg, u_dut.b1_item_reg, WRITE_FIRST);
     for (int stage = 0; stage < DIV_STAGES; stage++) begin
       pipe_ok = pipe_ok && stage_ok(
@@ -270,6 +269,7 @@ module mk_pbank_props (
     if (rst_n) begin
       h_pipe : assert (pipe_ok);
       h_mean : assert (u_dut.mean_reg == (since_reg == 8'd1));
+      h_mean_total : assert (u_dut.mean_total_reg == (since_reg == 8'd2));
       h_busy : assert (u_dut.busy_reg == running);
       h_target : assert (!running || u_dut.target_reg != bank_active);
       h_flip : assert (inc_commit == (since_reg == 8'(COMMIT_TIME)));

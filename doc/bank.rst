@@ -196,9 +196,9 @@ changes are listed below.
      - start, raw snapshot written at the end of the cycle, and ``est_load``
        high in manual and off mode
    * - ``S+1``
-     - sums of the raw snapshot over four groups of four sub-ADCs
+     - the low and high 12 bits of the raw ``b_k`` and ``p_k`` summed apart
    * - ``S+2``
-     - ``bm`` and ``pm`` formed from the group sums, in time for item 1
+     - ``bm`` and ``pm`` formed from the half sums, in time for item 1
        (item 0 is a gain item and does not use ``pm``)
    * - ``S+2+j``
      - item ``j`` enters the pipeline (``j`` = 0 to 31)

@@ -59,9 +59,8 @@ module mk_pbank (
   localparam integer INTERVAL_W = 20;
   localparam integer HOLDOFF_W = 8;
   localparam integer ITEM_W = 5;
-  localparam integer GROUPS = 4;
-  localparam integer GROUP_SIZE = LANES / GROUPS;
-  localparam integer GROUP_W = PAR_W + 2;
+  localparam integer HALF_W = PAR_W / 2;
+  localparam integer HALF_SUM_W = HALF_W + 4;
   localparam integer SUM_W = PAR_W + 4;
   localparam integer DIV_W = PAR_W - 1;  // divider operands, 2^21 to 2^23
   localparam integer QUO_W = 20;
@@ -407,58 +406,58 @@ module mk_pbank (
   assign target_beta  = raw_beta[target_reg];
   assign target_phi   = raw_phi[target_reg];
 
-  // Group sums in S+1, total in S+2
-  wire [GROUPS*GROUP_W-1:0] beta_group;
-  wire [GROUPS*GROUP_W-1:0] phi_group;
-  reg  [GROUPS*GROUP_W-1:0] beta_group_reg;
-  reg  [GROUPS*GROUP_W-1:0] phi_group_reg;
+  // Half sums in S+1, total in S+2
+  // The low and high halves of the 16 values are summed apart, so that each
+  // carry chain in S+1 spans only half a word.
+  reg        [HALF_SUM_W-1:0] beta_low;
+  reg        [HALF_SUM_W-1:0] phi_low;
+  reg signed [HALF_SUM_W-1:0] beta_high;
+  reg signed [HALF_SUM_W-1:0] phi_high;
+  reg        [HALF_SUM_W-1:0] beta_low_reg;
+  reg        [HALF_SUM_W-1:0] phi_low_reg;
+  reg signed [HALF_SUM_W-1:0] beta_high_reg;
+  reg signed [HALF_SUM_W-1:0] phi_high_reg;
+  integer                     index;
 
-  genvar group;
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg signed [GROUP_W-1:0] beta_part;
-      reg signed [GROUP_W-1:0] phi_part;
-      integer member;
-
-      always @(*) begin
-        beta_part = {GROUP_W{1'b0}};
-        phi_part  = {GROUP_W{1'b0}};
-        for (
-            member = group * GROUP_SIZE; member < (group + 1) * GROUP_SIZE; member = member + 1
-        ) begin
-          beta_part = beta_part + {{(GROUP_W - PAR_W) {target_beta[member*PAR_W+PAR_W-1]}},
-                                   target_beta[member*PAR_W+:PAR_W]};
-          phi_part = phi_part + {{(GROUP_W - PAR_W) {target_phi[member*PAR_W+PAR_W-1]}},
-                                 target_phi[member*PAR_W+:PAR_W]};
-        end
-      end
-
-      assign beta_group[group*GROUP_W+:GROUP_W] = beta_part;
-      assign phi_group[group*GROUP_W+:GROUP_W]  = phi_part;
+  always @(*) begin
+    beta_low  = {HALF_SUM_W{1'b0}};
+    phi_low   = {HALF_SUM_W{1'b0}};
+    beta_high = {HALF_SUM_W{1'b0}};
+    phi_high  = {HALF_SUM_W{1'b0}};
+    for (index = 0; index < LANES; index = index + 1) begin
+      beta_low = beta_low + {{(HALF_SUM_W - HALF_W) {1'b0}}, target_beta[index*PAR_W+:HALF_W]};
+      phi_low = phi_low + {{(HALF_SUM_W - HALF_W) {1'b0}}, target_phi[index*PAR_W+:HALF_W]};
+      beta_high = beta_high + {{(HALF_SUM_W - HALF_W) {target_beta[index*PAR_W+PAR_W-1]}},
+                               target_beta[index*PAR_W+HALF_W+:HALF_W]};
+      phi_high = phi_high + {{(HALF_SUM_W - HALF_W) {target_phi[index*PAR_W+PAR_W-1]}},
+                             target_phi[index*PAR_W+HALF_W+:HALF_W]};
     end
-  endgenerate
+  end
 
   always @(posedge clk) begin
     if (mean_reg) begin
-      beta_group_reg <= beta_group;
-      phi_group_reg  <= phi_group;
+      beta_low_reg  <= beta_low;
+      phi_low_reg   <= phi_low;
+      beta_high_reg <= beta_high;
+      phi_high_reg  <= phi_high;
     end
   end
 
-  reg signed [SUM_W-1:0] beta_sum;
-  reg signed [SUM_W-1:0] phi_sum;
-  integer index;
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [SUM_W-1:0] beta_sum;
+  wire signed [SUM_W-1:0] phi_sum;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always @(*) begin
-    beta_sum = {SUM_W{1'b0}};
-    phi_sum  = {SUM_W{1'b0}};
-    for (index = 0; index < GROUPS; index = index + 1) begin
-      beta_sum = beta_sum + {{(SUM_W - GROUP_W) {beta_group_reg[index*GROUP_W+GROUP_W-1]}},
-                             beta_group_reg[index*GROUP_W+:GROUP_W]};
-      phi_sum = phi_sum + {{(SUM_W - GROUP_W) {phi_group_reg[index*GROUP_W+GROUP_W-1]}},
-                           phi_group_reg[index*GROUP_W+:GROUP_W]};
-    end
-  end
+  assign beta_sum = $signed(
+      {beta_high_reg, {HALF_W{1'b0}}}
+  ) + $signed(
+      {{(SUM_W - HALF_SUM_W) {1'b0}}, beta_low_reg}
+  );
+  assign phi_sum = $signed(
+      {phi_high_reg, {HALF_W{1'b0}}}
+  ) + $signed(
+      {{(SUM_W - HALF_SUM_W) {1'b0}}, phi_low_reg}
+  );
 
   // verilator lint_off UNUSEDSIGNAL
   reg signed [PAR_W-1:0] beta_mean_reg;
@@ -700,8 +699,32 @@ module mk_pbank (
   assign quo_round = quo_plus[QUO_W:1];
 
   // Stage R: round half up to 18 fraction bits, alpha, first half of hinv*q
-  // Each hinv*q is split at bit SPLIT_W of q, so the two partial products
-  // are formed here and summed in stage B1.
+  // Each hinv*q is split at bit SPLIT_W of q into two partial products, which
+  // stage B1 adds. The products take hinv as quo_half + quo_odd, so no
+  // increment comes before them. hinv stays below 2^19 (Merak-TIADC Parameter
+  // Bank, section 3.3), where this equals the signed rounded quotient.
+  wire        [QUO_W-2:0] quo_half;
+  wire                    quo_odd;
+  wire signed [QUO_W-1:0] hinv_base;
+
+  assign quo_half  = quo[QUO_W-1:1];
+  assign quo_odd   = quo[0];
+  assign hinv_base = $signed({1'b0, quo_half});
+
+  wire signed [Q1_W-SPLIT_W-1:0] q1_high;
+  wire signed [Q2_W-SPLIT_W-1:0] q2_high;
+  wire signed [Q3_W-SPLIT_W-1:0] q3_high;
+  wire signed [       SPLIT_W:0] q1_low;
+  wire signed [       SPLIT_W:0] q2_low;
+  wire signed [       SPLIT_W:0] q3_low;
+
+  assign q1_high = quo_q1[Q1_W-1:SPLIT_W];
+  assign q2_high = quo_q2[Q2_W-1:SPLIT_W];
+  assign q3_high = quo_q3[Q3_W-1:SPLIT_W];
+  assign q1_low  = {1'b0, quo_q1[SPLIT_W-1:0]};
+  assign q2_low  = {1'b0, quo_q2[SPLIT_W-1:0]};
+  assign q3_low  = {1'b0, quo_q3[SPLIT_W-1:0]};
+
   wire signed [HIGH1_W-1:0] hp1_high;
   wire signed [HIGH2_W-1:0] hp2_high;
   wire signed [HIGH3_W-1:0] hp3_high;
@@ -709,12 +732,27 @@ module mk_pbank (
   wire signed [  LOW_W-1:0] hp2_low;
   wire signed [  LOW_W-1:0] hp3_low;
 
-  assign hp1_high = $signed(quo_round) * $signed(quo_q1[Q1_W-1:SPLIT_W]);
-  assign hp2_high = $signed(quo_round) * $signed(quo_q2[Q2_W-1:SPLIT_W]);
-  assign hp3_high = $signed(quo_round) * $signed(quo_q3[Q3_W-1:SPLIT_W]);
-  assign hp1_low  = $signed(quo_round) * $signed({1'b0, quo_q1[SPLIT_W-1:0]});
-  assign hp2_low  = $signed(quo_round) * $signed({1'b0, quo_q2[SPLIT_W-1:0]});
-  assign hp3_low  = $signed(quo_round) * $signed({1'b0, quo_q3[SPLIT_W-1:0]});
+  // quo_odd * q, sign-extended
+  wire signed [HIGH1_W-1:0] odd1_high;
+  wire signed [HIGH2_W-1:0] odd2_high;
+  wire signed [HIGH3_W-1:0] odd3_high;
+  wire signed [  LOW_W-1:0] odd1_low;
+  wire signed [  LOW_W-1:0] odd2_low;
+  wire signed [  LOW_W-1:0] odd3_low;
+
+  assign odd1_high = quo_odd ? {{(HIGH1_W - Q1_W + SPLIT_W) {q1_high[Q1_W-SPLIT_W-1]}}, q1_high} : {HIGH1_W{1'b0}};
+  assign odd2_high = quo_odd ? {{(HIGH2_W - Q2_W + SPLIT_W) {q2_high[Q2_W-SPLIT_W-1]}}, q2_high} : {HIGH2_W{1'b0}};
+  assign odd3_high = quo_odd ? {{(HIGH3_W - Q3_W + SPLIT_W) {q3_high[Q3_W-SPLIT_W-1]}}, q3_high} : {HIGH3_W{1'b0}};
+  assign odd1_low = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q1_low} : {LOW_W{1'b0}};
+  assign odd2_low = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q2_low} : {LOW_W{1'b0}};
+  assign odd3_low = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q3_low} : {LOW_W{1'b0}};
+
+  assign hp1_high = hinv_base * q1_high + odd1_high;
+  assign hp2_high = hinv_base * q2_high + odd2_high;
+  assign hp3_high = hinv_base * q3_high + odd3_high;
+  assign hp1_low = hinv_base * q1_low + odd1_low;
+  assign hp2_low = hinv_base * q2_low + odd2_low;
+  assign hp3_low = hinv_base * q3_low + odd3_low;
 
   reg                      r_valid_reg;
   reg        [    G_W-1:0] r_quo_reg;

@@ -75,6 +75,9 @@ module mk_pbank (
   localparam integer HP3_FULL_W = HINV_W + Q3_W - 18;
   localparam integer SPLIT_W = 10;  // low part of q in the first product cycle
   localparam integer LOW_W = HINV_W + SPLIT_W + 1;
+  localparam integer Q1_HIGH_W = Q1_W - SPLIT_W;
+  localparam integer Q2_HIGH_W = Q2_W - SPLIT_W;
+  localparam integer Q3_HIGH_W = Q3_W - SPLIT_W;
   localparam integer HIGH1_W = HINV_W + Q1_W - SPLIT_W;
   localparam integer HIGH2_W = HINV_W + Q2_W - SPLIT_W;
   localparam integer HIGH3_W = HINV_W + Q3_W - SPLIT_W;
@@ -711,12 +714,12 @@ module mk_pbank (
   assign quo_odd   = quo[0];
   assign hinv_base = $signed({1'b0, quo_half});
 
-  wire signed [Q1_W-SPLIT_W-1:0] q1_high;
-  wire signed [Q2_W-SPLIT_W-1:0] q2_high;
-  wire signed [Q3_W-SPLIT_W-1:0] q3_high;
-  wire signed [       SPLIT_W:0] q1_low;
-  wire signed [       SPLIT_W:0] q2_low;
-  wire signed [       SPLIT_W:0] q3_low;
+  wire signed [Q1_HIGH_W-1:0] q1_high;
+  wire signed [Q2_HIGH_W-1:0] q2_high;
+  wire signed [Q3_HIGH_W-1:0] q3_high;
+  wire signed [    SPLIT_W:0] q1_low;
+  wire signed [    SPLIT_W:0] q2_low;
+  wire signed [    SPLIT_W:0] q3_low;
 
   assign q1_high = quo_q1[Q1_W-1:SPLIT_W];
   assign q2_high = quo_q2[Q2_W-1:SPLIT_W];
@@ -740,19 +743,19 @@ module mk_pbank (
   wire signed [  LOW_W-1:0] odd2_low;
   wire signed [  LOW_W-1:0] odd3_low;
 
-  assign odd1_high = quo_odd ? {{(HIGH1_W - Q1_W + SPLIT_W) {q1_high[Q1_W-SPLIT_W-1]}}, q1_high} : {HIGH1_W{1'b0}};
-  assign odd2_high = quo_odd ? {{(HIGH2_W - Q2_W + SPLIT_W) {q2_high[Q2_W-SPLIT_W-1]}}, q2_high} : {HIGH2_W{1'b0}};
-  assign odd3_high = quo_odd ? {{(HIGH3_W - Q3_W + SPLIT_W) {q3_high[Q3_W-SPLIT_W-1]}}, q3_high} : {HIGH3_W{1'b0}};
-  assign odd1_low = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q1_low} : {LOW_W{1'b0}};
-  assign odd2_low = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q2_low} : {LOW_W{1'b0}};
-  assign odd3_low = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q3_low} : {LOW_W{1'b0}};
+  assign odd1_high = quo_odd ? {{HINV_W{q1_high[Q1_HIGH_W-1]}}, q1_high} : {HIGH1_W{1'b0}};
+  assign odd2_high = quo_odd ? {{HINV_W{q2_high[Q2_HIGH_W-1]}}, q2_high} : {HIGH2_W{1'b0}};
+  assign odd3_high = quo_odd ? {{HINV_W{q3_high[Q3_HIGH_W-1]}}, q3_high} : {HIGH3_W{1'b0}};
+  assign odd1_low  = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q1_low} : {LOW_W{1'b0}};
+  assign odd2_low  = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q2_low} : {LOW_W{1'b0}};
+  assign odd3_low  = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q3_low} : {LOW_W{1'b0}};
 
-  assign hp1_high = hinv_base * q1_high + odd1_high;
-  assign hp2_high = hinv_base * q2_high + odd2_high;
-  assign hp3_high = hinv_base * q3_high + odd3_high;
-  assign hp1_low = hinv_base * q1_low + odd1_low;
-  assign hp2_low = hinv_base * q2_low + odd2_low;
-  assign hp3_low = hinv_base * q3_low + odd3_low;
+  assign hp1_high  = hinv_base * q1_high + odd1_high;
+  assign hp2_high  = hinv_base * q2_high + odd2_high;
+  assign hp3_high  = hinv_base * q3_high + odd3_high;
+  assign hp1_low   = hinv_base * q1_low + odd1_low;
+  assign hp2_low   = hinv_base * q2_low + odd2_low;
+  assign hp3_low   = hinv_base * q3_low + odd3_low;
 
   reg                      r_valid_reg;
   reg        [    G_W-1:0] r_quo_reg;

@@ -97,7 +97,9 @@ inactive bank at the end of cycle ``S``. ``cfg_model(S)`` and
 
 In manual and off mode ``est_load`` is high in cycle ``S`` with the clamped
 staging values on ``est_load_alpha``, ``est_load_beta`` and ``est_load_phi``,
-so the estimator continues from the committed values.
+so the estimator continues from the committed values. In every cycle without a
+rollback these buses carry the clamped staging values whatever the mode, and
+they are read only while ``est_load`` is high.
 
 3.2 Rollback load
 -----------------

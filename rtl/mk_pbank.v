@@ -268,31 +268,43 @@ module mk_pbank (
   wire [LANES*PAR_W-1:0] snap_alpha;
   wire [LANES*PAR_W-1:0] snap_beta;
   wire [LANES*PAR_W-1:0] snap_phi;
+  wire [LANES*PAR_W-1:0] staged_alpha;
+  wire [LANES*PAR_W-1:0] staged_beta;
+  wire [LANES*PAR_W-1:0] staged_phi;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_snap
-      wire [PAR_W-1:0] alpha_source;
-      wire [PAR_W-1:0] beta_source;
-      wire [PAR_W-1:0] phi_source;
+      wire [PAR_W-1:0] stage_alpha;
+      wire [PAR_W-1:0] stage_beta;
+      wire [PAR_W-1:0] stage_phi;
+      wire [PAR_W-1:0] live_alpha;
+      wire [PAR_W-1:0] live_beta;
+      wire [PAR_W-1:0] live_phi;
 
-      assign alpha_source = manual_source ? cfg_stage_alpha[lane*PAR_W+:PAR_W]
-                                          : est_alpha[lane*PAR_W+:PAR_W];
-      assign beta_source = manual_source ? cfg_stage_beta[lane*PAR_W+:PAR_W]
-                                         : est_beta[lane*PAR_W+:PAR_W];
-      assign phi_source = manual_source ? cfg_stage_phi[lane*PAR_W+:PAR_W]
-                                        : est_phi[lane*PAR_W+:PAR_W];
+      assign stage_alpha = clamp_par(cfg_stage_alpha[lane*PAR_W+:PAR_W], ALPHA_MAX);
+      assign stage_beta = clamp_par(cfg_stage_beta[lane*PAR_W+:PAR_W], BETA_MAX);
+      assign stage_phi = clamp_par(cfg_stage_phi[lane*PAR_W+:PAR_W], PHI_MAX);
+      assign live_alpha = clamp_par(est_alpha[lane*PAR_W+:PAR_W], ALPHA_MAX);
+      assign live_beta = clamp_par(est_beta[lane*PAR_W+:PAR_W], BETA_MAX);
+      assign live_phi = clamp_par(est_phi[lane*PAR_W+:PAR_W], PHI_MAX);
 
-      assign snap_alpha[lane*PAR_W+:PAR_W] = clamp_par(alpha_source, ALPHA_MAX);
-      assign snap_beta[lane*PAR_W+:PAR_W] = clamp_par(beta_source, BETA_MAX);
-      assign snap_phi[lane*PAR_W+:PAR_W] = clamp_par(phi_source, PHI_MAX);
+      assign staged_alpha[lane*PAR_W+:PAR_W] = stage_alpha;
+      assign staged_beta[lane*PAR_W+:PAR_W] = stage_beta;
+      assign staged_phi[lane*PAR_W+:PAR_W] = stage_phi;
+      assign snap_alpha[lane*PAR_W+:PAR_W] = manual_source ? stage_alpha : live_alpha;
+      assign snap_beta[lane*PAR_W+:PAR_W] = manual_source ? stage_beta : live_beta;
+      assign snap_phi[lane*PAR_W+:PAR_W] = manual_source ? stage_phi : live_phi;
     end
   endgenerate
 
+  // Without a rollback the load buses carry the clamped staging values in
+  // every cycle, so the mode stays off this port path. est_load marks the
+  // cycles in which they are read.
   assign est_load       = (start && manual_source) || gd_rollback;
-  assign est_load_alpha = gd_rollback ? gd_rollback_alpha : snap_alpha;
-  assign est_load_beta  = gd_rollback ? gd_rollback_beta : snap_beta;
-  assign est_load_phi   = gd_rollback ? gd_rollback_phi : snap_phi;
+  assign est_load_alpha = gd_rollback ? gd_rollback_alpha : staged_alpha;
+  assign est_load_beta  = gd_rollback ? gd_rollback_beta : staged_beta;
+  assign est_load_phi   = gd_rollback ? gd_rollback_phi : staged_phi;
 
   // ---------------------------------------------------------------------------
   // Bank storage

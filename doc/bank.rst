@@ -97,7 +97,9 @@ inactive bank at the end of cycle ``S``. ``cfg_model(S)`` and
 
 In manual and off mode ``est_load`` is high in cycle ``S`` with the clamped
 staging values on ``est_load_alpha``, ``est_load_beta`` and ``est_load_phi``,
-so the estimator continues from the committed values.
+so the estimator continues from the committed values. In every cycle without a
+rollback these buses carry the clamped staging values whatever the mode, and
+they are read only while ``est_load`` is high.
 
 3.2 Rollback load
 -----------------
@@ -196,7 +198,10 @@ changes are listed below.
      - start, raw snapshot written at the end of the cycle, and ``est_load``
        high in manual and off mode
    * - ``S+1``
-     - ``bm`` and ``pm`` formed
+     - the low and high 12 bits of the raw ``b_k`` and ``p_k`` summed apart
+   * - ``S+2``
+     - ``bm`` and ``pm`` formed from the half sums, in time for item 1
+       (item 0 is a gain item and does not use ``pm``)
    * - ``S+2+j``
      - item ``j`` enters the pipeline (``j`` = 0 to 31)
    * - ``S+29+j``

@@ -59,6 +59,8 @@ module mk_pbank (
   localparam integer INTERVAL_W = 20;
   localparam integer HOLDOFF_W = 8;
   localparam integer ITEM_W = 5;
+  localparam integer HALF_W = PAR_W / 2;
+  localparam integer HALF_SUM_W = HALF_W + 4;
   localparam integer SUM_W = PAR_W + 4;
   localparam integer DIV_W = PAR_W - 1;  // divider operands, 2^21 to 2^23
   localparam integer QUO_W = 20;
@@ -71,6 +73,14 @@ module mk_pbank (
   localparam integer HP1_FULL_W = HINV_W + Q1_W - 18;
   localparam integer HP2_FULL_W = HINV_W + Q2_W - 18;
   localparam integer HP3_FULL_W = HINV_W + Q3_W - 18;
+  localparam integer SPLIT_W = 10;  // low part of q in the first product cycle
+  localparam integer LOW_W = HINV_W + SPLIT_W + 1;
+  localparam integer Q1_HIGH_W = Q1_W - SPLIT_W;
+  localparam integer Q2_HIGH_W = Q2_W - SPLIT_W;
+  localparam integer Q3_HIGH_W = Q3_W - SPLIT_W;
+  localparam integer HIGH1_W = HINV_W + Q1_W - SPLIT_W;
+  localparam integer HIGH2_W = HINV_W + Q2_W - SPLIT_W;
+  localparam integer HIGH3_W = HINV_W + Q3_W - SPLIT_W;
 
   localparam [INTERVAL_W-1:0] MIN_INTERVAL = 20'd128;
   localparam [HOLDOFF_W-1:0] HOLDOFF_LOAD = BANK_HOLDOFF[HOLDOFF_W-1:0];
@@ -170,6 +180,7 @@ module mk_pbank (
   reg                   commit_model_reg;
   reg                   commit_cm_reg;
   reg                   mean_reg;
+  reg                   mean_total_reg;
   reg                   issue_reg;
   reg  [    ITEM_W-1:0] issue_item_reg;
   reg                   flip;
@@ -203,6 +214,7 @@ module mk_pbank (
       commit_model_reg  <= 1'b0;
       commit_cm_reg     <= 1'b0;
       mean_reg          <= 1'b0;
+      mean_total_reg    <= 1'b0;
       issue_reg         <= 1'b0;
       issue_item_reg    <= {ITEM_W{1'b0}};
     end else begin
@@ -227,7 +239,8 @@ module mk_pbank (
         commit_model_reg  <= cfg_model;
         commit_cm_reg     <= cfg_cm_remove;
       end
-      mean_reg <= start;
+      mean_reg       <= start;
+      mean_total_reg <= mean_reg;
 
       // Item issue
       if (mean_reg) begin
@@ -255,31 +268,43 @@ module mk_pbank (
   wire [LANES*PAR_W-1:0] snap_alpha;
   wire [LANES*PAR_W-1:0] snap_beta;
   wire [LANES*PAR_W-1:0] snap_phi;
+  wire [LANES*PAR_W-1:0] staged_alpha;
+  wire [LANES*PAR_W-1:0] staged_beta;
+  wire [LANES*PAR_W-1:0] staged_phi;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_snap
-      wire [PAR_W-1:0] alpha_source;
-      wire [PAR_W-1:0] beta_source;
-      wire [PAR_W-1:0] phi_source;
+      wire [PAR_W-1:0] stage_alpha;
+      wire [PAR_W-1:0] stage_beta;
+      wire [PAR_W-1:0] stage_phi;
+      wire [PAR_W-1:0] live_alpha;
+      wire [PAR_W-1:0] live_beta;
+      wire [PAR_W-1:0] live_phi;
 
-      assign alpha_source = manual_source ? cfg_stage_alpha[lane*PAR_W+:PAR_W]
-                                          : est_alpha[lane*PAR_W+:PAR_W];
-      assign beta_source = manual_source ? cfg_stage_beta[lane*PAR_W+:PAR_W]
-                                         : est_beta[lane*PAR_W+:PAR_W];
-      assign phi_source = manual_source ? cfg_stage_phi[lane*PAR_W+:PAR_W]
-                                        : est_phi[lane*PAR_W+:PAR_W];
+      assign stage_alpha = clamp_par(cfg_stage_alpha[lane*PAR_W+:PAR_W], ALPHA_MAX);
+      assign stage_beta = clamp_par(cfg_stage_beta[lane*PAR_W+:PAR_W], BETA_MAX);
+      assign stage_phi = clamp_par(cfg_stage_phi[lane*PAR_W+:PAR_W], PHI_MAX);
+      assign live_alpha = clamp_par(est_alpha[lane*PAR_W+:PAR_W], ALPHA_MAX);
+      assign live_beta = clamp_par(est_beta[lane*PAR_W+:PAR_W], BETA_MAX);
+      assign live_phi = clamp_par(est_phi[lane*PAR_W+:PAR_W], PHI_MAX);
 
-      assign snap_alpha[lane*PAR_W+:PAR_W] = clamp_par(alpha_source, ALPHA_MAX);
-      assign snap_beta[lane*PAR_W+:PAR_W] = clamp_par(beta_source, BETA_MAX);
-      assign snap_phi[lane*PAR_W+:PAR_W] = clamp_par(phi_source, PHI_MAX);
+      assign staged_alpha[lane*PAR_W+:PAR_W] = stage_alpha;
+      assign staged_beta[lane*PAR_W+:PAR_W] = stage_beta;
+      assign staged_phi[lane*PAR_W+:PAR_W] = stage_phi;
+      assign snap_alpha[lane*PAR_W+:PAR_W] = manual_source ? stage_alpha : live_alpha;
+      assign snap_beta[lane*PAR_W+:PAR_W] = manual_source ? stage_beta : live_beta;
+      assign snap_phi[lane*PAR_W+:PAR_W] = manual_source ? stage_phi : live_phi;
     end
   endgenerate
 
+  // Without a rollback the load buses carry the clamped staging values in
+  // every cycle, so the mode stays off this port path. est_load marks the
+  // cycles in which they are read.
   assign est_load       = (start && manual_source) || gd_rollback;
-  assign est_load_alpha = gd_rollback ? gd_rollback_alpha : snap_alpha;
-  assign est_load_beta  = gd_rollback ? gd_rollback_beta : snap_beta;
-  assign est_load_phi   = gd_rollback ? gd_rollback_phi : snap_phi;
+  assign est_load_alpha = gd_rollback ? gd_rollback_alpha : staged_alpha;
+  assign est_load_beta  = gd_rollback ? gd_rollback_beta : staged_beta;
+  assign est_load_phi   = gd_rollback ? gd_rollback_phi : staged_phi;
 
   // ---------------------------------------------------------------------------
   // Bank storage
@@ -396,28 +421,72 @@ module mk_pbank (
   assign target_beta  = raw_beta[target_reg];
   assign target_phi   = raw_phi[target_reg];
 
-  reg signed [SUM_W-1:0] beta_sum;
-  reg signed [SUM_W-1:0] phi_sum;
-  integer index;
+  // Half sums in S+1, total in S+2
+  // The low and high halves of the 16 values are summed apart, so that each
+  // carry chain in S+1 spans only half a word.
+  reg        [HALF_SUM_W-1:0] beta_low;
+  reg        [HALF_SUM_W-1:0] phi_low;
+  reg signed [HALF_SUM_W-1:0] beta_high;
+  reg signed [HALF_SUM_W-1:0] phi_high;
+  reg        [HALF_SUM_W-1:0] beta_low_reg;
+  reg        [HALF_SUM_W-1:0] phi_low_reg;
+  reg signed [HALF_SUM_W-1:0] beta_high_reg;
+  reg signed [HALF_SUM_W-1:0] phi_high_reg;
+  integer                     index;
 
   always @(*) begin
-    beta_sum = {SUM_W{1'b0}};
-    phi_sum  = {SUM_W{1'b0}};
+    beta_low  = {HALF_SUM_W{1'b0}};
+    phi_low   = {HALF_SUM_W{1'b0}};
+    beta_high = {HALF_SUM_W{1'b0}};
+    phi_high  = {HALF_SUM_W{1'b0}};
     for (index = 0; index < LANES; index = index + 1) begin
-      beta_sum = beta_sum + {{(SUM_W - PAR_W) {target_beta[index*PAR_W+PAR_W-1]}},
-                             target_beta[index*PAR_W+:PAR_W]};
-      phi_sum = phi_sum + {{(SUM_W - PAR_W) {target_phi[index*PAR_W+PAR_W-1]}},
-                           target_phi[index*PAR_W+:PAR_W]};
+      beta_low = beta_low + {{(HALF_SUM_W - HALF_W) {1'b0}}, target_beta[index*PAR_W+:HALF_W]};
+      phi_low = phi_low + {{(HALF_SUM_W - HALF_W) {1'b0}}, target_phi[index*PAR_W+:HALF_W]};
+      beta_high = beta_high + {{(HALF_SUM_W - HALF_W) {target_beta[index*PAR_W+PAR_W-1]}},
+                               target_beta[index*PAR_W+HALF_W+:HALF_W]};
+      phi_high = phi_high + {{(HALF_SUM_W - HALF_W) {target_phi[index*PAR_W+PAR_W-1]}},
+                             target_phi[index*PAR_W+HALF_W+:HALF_W]};
     end
   end
+
+  always @(posedge clk) begin
+    if (mean_reg) begin
+      beta_low_reg  <= beta_low;
+      phi_low_reg   <= phi_low;
+      beta_high_reg <= beta_high;
+      phi_high_reg  <= phi_high;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [SUM_W-1:0] beta_sum;
+  wire signed [SUM_W-1:0] phi_sum;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign beta_sum = $signed(
+      {beta_high_reg, {HALF_W{1'b0}}}
+  ) + $signed(
+      {{(SUM_W - HALF_SUM_W) {1'b0}}, beta_low_reg}
+  );
+  assign phi_sum = $signed(
+      {phi_high_reg, {HALF_W{1'b0}}}
+  ) + $signed(
+      {{(SUM_W - HALF_SUM_W) {1'b0}}, phi_low_reg}
+  );
 
   // verilator lint_off UNUSEDSIGNAL
   reg signed [PAR_W-1:0] beta_mean_reg;
   // verilator lint_on UNUSEDSIGNAL
   reg signed [PAR_W-1:0] phi_mean_reg;
 
+  // Item 0 enters in S+2 and reads pm before it is formed. A gain item never
+  // uses q1, so only items from 1 on need the new pm. Reset keeps the value
+  // that item 0 reads known.
   always @(posedge clk) begin
-    if (mean_reg) begin
+    if (!rst_n) begin
+      beta_mean_reg <= {PAR_W{1'b0}};
+      phi_mean_reg  <= {PAR_W{1'b0}};
+    end else if (mean_total_reg) begin
       beta_mean_reg <= commit_cm_reg ? beta_sum[SUM_W-1:4] : {PAR_W{1'b0}};
       phi_mean_reg  <= (commit_cm_reg && !commit_model_reg) ? phi_sum[SUM_W-1:4] : {PAR_W{1'b0}};
     end
@@ -435,22 +504,6 @@ module mk_pbank (
   assign issue_lane = issue_item_reg[ITEM_W-1:1];
   assign issue_beta = target_beta[issue_lane*PAR_W+:PAR_W];
   assign issue_phi  = target_phi[issue_lane*PAR_W+:PAR_W];
-
-  reg signed [COEF_W-1:0] k1;
-  reg signed [COEF_W-1:0] k2;
-  reg signed [COEF_W-1:0] k3;
-
-  always @(*) begin
-    if (commit_model_reg) begin
-      k1 = K1_BANDWIDTH;
-      k2 = K2_BANDWIDTH;
-      k3 = K3_BANDWIDTH;
-    end else begin
-      k1 = K1_TIMING;
-      k2 = K2_TIMING;
-      k3 = K3_TIMING;
-    end
-  end
 
   // Stage F0: phi' and the gain divisor
   reg                      f1_valid_reg;
@@ -535,8 +588,9 @@ module mk_pbank (
 
   assign cube        = f2_q2_reg * f2_q1_reg;
   assign cube_round  = (cube + (1 <<< 21)) >>> 22;
-  assign term1       = k1 * f2_q1_reg;
-  assign term2       = k2 * f2_q2_reg;
+  // One constant product for each model, so that neither is a full multiplier
+  assign term1       = commit_model_reg ? K1_BANDWIDTH * f2_q1_reg : K1_TIMING * f2_q1_reg;
+  assign term2       = commit_model_reg ? K2_BANDWIDTH * f2_q2_reg : K2_TIMING * f2_q2_reg;
   assign term1_round = (term1 + (1 <<< 19)) >>> 20;
   assign term2_round = (term2 + (1 <<< 19)) >>> 20;
 
@@ -572,7 +626,7 @@ module mk_pbank (
   // verilator lint_off UNUSEDSIGNAL
   wire signed [COEF_W+Q3_W-1:0] term3_round;
   // verilator lint_on UNUSEDSIGNAL
-  assign term3       = k3 * f3_q3_reg;
+  assign term3       = commit_model_reg ? K3_BANDWIDTH * f3_q3_reg : K3_TIMING * f3_q3_reg;
   assign term3_round = (term3 + (1 <<< 19)) >>> 20;
 
   always @(posedge clk) begin
@@ -643,15 +697,88 @@ module mk_pbank (
       .m_side (quo_side)
   );
 
-  // Round half up to 18 fraction bits
-  reg               r_valid_reg;
-  reg  [   G_W-1:0] r_quo_reg;
-  reg  [SIDE_W-1:0] r_side_reg;
-
+  // ---------------------------------------------------------------------------
+  // Back end: offset term and hinv powers
+  // ---------------------------------------------------------------------------
+  wire [ITEM_W-1:0] quo_item;
+  wire [  Q1_W-1:0] quo_q1;
+  wire [  Q2_W-1:0] quo_q2;
+  wire [  Q3_W-1:0] quo_q3;
   // verilator lint_off UNUSEDSIGNAL
   wire [   QUO_W:0] quo_plus;
   // verilator lint_on UNUSEDSIGNAL
+  wire [   G_W-1:0] quo_round;
+
+  assign {quo_item, quo_q1, quo_q2, quo_q3} = quo_side;
   assign quo_plus = {1'b0, quo} + 1'b1;
+  assign quo_round = quo_plus[QUO_W:1];
+
+  // Stage R: round half up to 18 fraction bits, alpha, first half of hinv*q
+  // Each hinv*q is split at bit SPLIT_W of q into two partial products, which
+  // stage B1 adds. The products take hinv as quo_half + quo_odd, so no
+  // increment comes before them. hinv stays below 2^19 (Merak-TIADC Parameter
+  // Bank, section 3.3), where this equals the signed rounded quotient.
+  wire        [QUO_W-2:0] quo_half;
+  wire                    quo_odd;
+  wire signed [QUO_W-1:0] hinv_base;
+
+  assign quo_half  = quo[QUO_W-1:1];
+  assign quo_odd   = quo[0];
+  assign hinv_base = $signed({1'b0, quo_half});
+
+  wire signed [Q1_HIGH_W-1:0] q1_high;
+  wire signed [Q2_HIGH_W-1:0] q2_high;
+  wire signed [Q3_HIGH_W-1:0] q3_high;
+  wire signed [    SPLIT_W:0] q1_low;
+  wire signed [    SPLIT_W:0] q2_low;
+  wire signed [    SPLIT_W:0] q3_low;
+
+  assign q1_high = quo_q1[Q1_W-1:SPLIT_W];
+  assign q2_high = quo_q2[Q2_W-1:SPLIT_W];
+  assign q3_high = quo_q3[Q3_W-1:SPLIT_W];
+  assign q1_low  = {1'b0, quo_q1[SPLIT_W-1:0]};
+  assign q2_low  = {1'b0, quo_q2[SPLIT_W-1:0]};
+  assign q3_low  = {1'b0, quo_q3[SPLIT_W-1:0]};
+
+  wire signed [HIGH1_W-1:0] hp1_high;
+  wire signed [HIGH2_W-1:0] hp2_high;
+  wire signed [HIGH3_W-1:0] hp3_high;
+  wire signed [  LOW_W-1:0] hp1_low;
+  wire signed [  LOW_W-1:0] hp2_low;
+  wire signed [  LOW_W-1:0] hp3_low;
+
+  // quo_odd * q, sign-extended
+  wire signed [HIGH1_W-1:0] odd1_high;
+  wire signed [HIGH2_W-1:0] odd2_high;
+  wire signed [HIGH3_W-1:0] odd3_high;
+  wire signed [  LOW_W-1:0] odd1_low;
+  wire signed [  LOW_W-1:0] odd2_low;
+  wire signed [  LOW_W-1:0] odd3_low;
+
+  assign odd1_high = quo_odd ? {{HINV_W{q1_high[Q1_HIGH_W-1]}}, q1_high} : {HIGH1_W{1'b0}};
+  assign odd2_high = quo_odd ? {{HINV_W{q2_high[Q2_HIGH_W-1]}}, q2_high} : {HIGH2_W{1'b0}};
+  assign odd3_high = quo_odd ? {{HINV_W{q3_high[Q3_HIGH_W-1]}}, q3_high} : {HIGH3_W{1'b0}};
+  assign odd1_low  = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q1_low} : {LOW_W{1'b0}};
+  assign odd2_low  = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q2_low} : {LOW_W{1'b0}};
+  assign odd3_low  = quo_odd ? {{(LOW_W - SPLIT_W - 1) {1'b0}}, q3_low} : {LOW_W{1'b0}};
+
+  assign hp1_high  = hinv_base * q1_high + odd1_high;
+  assign hp2_high  = hinv_base * q2_high + odd2_high;
+  assign hp3_high  = hinv_base * q3_high + odd3_high;
+  assign hp1_low   = hinv_base * q1_low + odd1_low;
+  assign hp2_low   = hinv_base * q2_low + odd2_low;
+  assign hp3_low   = hinv_base * q3_low + odd3_low;
+
+  reg                      r_valid_reg;
+  reg        [    G_W-1:0] r_quo_reg;
+  reg        [ ITEM_W-1:0] r_item_reg;
+  reg        [  PAR_W-1:0] r_alpha_reg;
+  reg signed [HIGH1_W-1:0] r_hp1_high_reg;
+  reg signed [HIGH2_W-1:0] r_hp2_high_reg;
+  reg signed [HIGH3_W-1:0] r_hp3_high_reg;
+  reg signed [  LOW_W-1:0] r_hp1_low_reg;
+  reg signed [  LOW_W-1:0] r_hp2_low_reg;
+  reg signed [  LOW_W-1:0] r_hp3_low_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -662,27 +789,28 @@ module mk_pbank (
   end
 
   always @(posedge clk) begin
-    r_quo_reg  <= quo_plus[QUO_W:1];
-    r_side_reg <= quo_side;
+    r_quo_reg      <= quo_round;
+    r_item_reg     <= quo_item;
+    r_alpha_reg    <= target_alpha[quo_item[ITEM_W-1:1]*PAR_W+:PAR_W];
+    r_hp1_high_reg <= hp1_high;
+    r_hp2_high_reg <= hp2_high;
+    r_hp3_high_reg <= hp3_high;
+    r_hp1_low_reg  <= hp1_low;
+    r_hp2_low_reg  <= hp2_low;
+    r_hp3_low_reg  <= hp3_low;
   end
 
-  // ---------------------------------------------------------------------------
-  // Back end: offset term and hinv powers
-  // ---------------------------------------------------------------------------
-  wire        [ITEM_W-1:0] r_item;
-  wire signed [  Q1_W-1:0] r_q1;
-  wire signed [  Q2_W-1:0] r_q2;
-  wire signed [  Q3_W-1:0] r_q3;
-  wire        [ PAR_W-1:0] r_alpha;
-
-  assign {r_item, r_q1, r_q2, r_q3} = r_side_reg;
-  assign r_alpha = target_alpha[r_item[ITEM_W-1:1]*PAR_W+:PAR_W];
-
-  // o = rnd(-alpha*g, 11) + 2^12, with 2^12 folded in before the shift
+  // Stage B1: o = rnd(-alpha*g, 11) + 2^12, with 2^12 folded in before the shift
   wire signed [O_PROD_W-1:0] offset_product;
   // verilator lint_off UNUSEDSIGNAL
   wire signed [O_PROD_W-1:0] offset_shifted;
   // verilator lint_on UNUSEDSIGNAL
+  wire signed [HINV_W+Q1_W-1:0] hp1_upper;
+  wire signed [HINV_W+Q2_W-1:0] hp2_upper;
+  wire signed [HINV_W+Q3_W-1:0] hp3_upper;
+  wire signed [HINV_W+Q1_W-1:0] hp1_lower;
+  wire signed [HINV_W+Q2_W-1:0] hp2_lower;
+  wire signed [HINV_W+Q3_W-1:0] hp3_lower;
   wire signed [HINV_W+Q1_W-1:0] hp1_product;
   wire signed [HINV_W+Q2_W-1:0] hp2_product;
   wire signed [HINV_W+Q3_W-1:0] hp3_product;
@@ -692,14 +820,20 @@ module mk_pbank (
   wire signed [HINV_W+Q3_W-1:0] hp3_shifted;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign offset_product = -($signed(r_alpha) * $signed({1'b0, r_quo_reg}));
+  assign offset_product = -($signed(r_alpha_reg) * $signed({1'b0, r_quo_reg}));
   assign offset_shifted = (offset_product + (1 <<< 10) + (1 <<< 23)) >>> 11;
-  assign hp1_product    = $signed(r_quo_reg) * r_q1;
-  assign hp2_product    = $signed(r_quo_reg) * r_q2;
-  assign hp3_product    = $signed(r_quo_reg) * r_q3;
-  assign hp1_shifted    = (hp1_product + (1 <<< 17)) >>> 18;
-  assign hp2_shifted    = (hp2_product + (1 <<< 17)) >>> 18;
-  assign hp3_shifted    = (hp3_product + (1 <<< 17)) >>> 18;
+  assign hp1_upper = {r_hp1_high_reg, {SPLIT_W{1'b0}}};
+  assign hp2_upper = {r_hp2_high_reg, {SPLIT_W{1'b0}}};
+  assign hp3_upper = {r_hp3_high_reg, {SPLIT_W{1'b0}}};
+  assign hp1_lower = {{(HINV_W + Q1_W - LOW_W) {r_hp1_low_reg[LOW_W-1]}}, r_hp1_low_reg};
+  assign hp2_lower = {{(HINV_W + Q2_W - LOW_W) {r_hp2_low_reg[LOW_W-1]}}, r_hp2_low_reg};
+  assign hp3_lower = {{(HINV_W + Q3_W - LOW_W) {r_hp3_low_reg[LOW_W-1]}}, r_hp3_low_reg};
+  assign hp1_product = hp1_upper + hp1_lower;
+  assign hp2_product = hp2_upper + hp2_lower;
+  assign hp3_product = hp3_upper + hp3_lower;
+  assign hp1_shifted = (hp1_product + (1 <<< 17)) >>> 18;
+  assign hp2_shifted = (hp2_product + (1 <<< 17)) >>> 18;
+  assign hp3_shifted = (hp3_product + (1 <<< 17)) >>> 18;
 
   reg                         b1_valid_reg;
   reg        [    ITEM_W-1:0] b1_item_reg;
@@ -718,7 +852,7 @@ module mk_pbank (
   end
 
   always @(posedge clk) begin
-    b1_item_reg <= r_item;
+    b1_item_reg <= r_item_reg;
     b1_quo_reg  <= r_quo_reg;
     b1_o_reg    <= offset_shifted[O_W-1:0];
     b1_hp1_reg  <= hp1_shifted[HP1_FULL_W-1:0];

@@ -212,8 +212,8 @@ them.
        ``make pnr-unit RUN=mk_gsi_agsi_slot1`` (the aGSI unit at one slot,
        0.6 % of the stage), ``make pnr-unit RUN=mk_gsi_pass1_slot2`` (Pass 1
        slot 2, 2.0 %) and ``make pnr-unit RUN=mk_gsi_pass2`` (one Pass 2
-       lane, 2.8 %), each met. The run ``mk_gsi_pass1`` (Pass 1 slot 0)
-       missed setup in its first attempt, the run ``mk_gsi_agsi`` (the aGSI
+       lane, 2.8 %) and ``make pnr-unit RUN=mk_gsi_pass1`` (Pass 1 slot 0,
+       2.7 %, second attempt), each met. The run ``mk_gsi_agsi`` (the aGSI
        unit at three slots) was not made, and Pass 1 slot 1 has no run, so
        these have no layout (known issue).
    * - R12

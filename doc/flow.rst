@@ -279,7 +279,9 @@ synth-stage-netlist`` and ``make synth-glue-netlist`` on a clone of commit
 synth-stage-sta``, ``make synth-stage-hold`` and ``make synth-glue-sta`` on
 commit ``d666040`` (same ``rtl/``, ``include/`` and ``syn/``) with every digest
 checked. ``mk_regs`` was synthesized again on its write limits at commit
-``2ab3d29`` (the ``rtl/`` of ``cd3b016``).
+``2ab3d29`` (the ``rtl/`` of ``cd3b016``), ``mk_guard`` at ``7ab2cf1`` and
+``mk_pbank`` at ``c009974`` after their setup fixes, and the stage at
+``19f82e7`` after the register stage on the Pass 1 window select.
 These are the netlists of section 10.4.
 
 .. table:: Netlists of the present RTL, clock 1875 ps
@@ -290,24 +292,27 @@ These are the netlists of section 10.4.
    ``mk_nlms``         ``b6991e44f0``  291,874    +155.0 ps   +36.7 ps              27 min, 1.1 GB
    ``mk_bweq``         ``6e56c4359e``  178,543    +574.9 ps   +36.7 ps              21 min 29 s, 0.9 GB
    ``mk_farrow_est``   ``fad4ba7928``  123,955    +2.5 ps     +36.7 ps              10 min 49 s, 0.6 GB
-   ``mk_pbank``        ``a6847b85a1``  67,416     +58.5 ps    +36.7 ps              3 min 50 s, 0.4 GB
-   ``mk_guard``        ``b8ac2f26bf``  65,271     +92.2 ps    +36.7 ps              4 min 38 s, 0.5 GB
+   ``mk_pbank``        ``3dd631c9dd``  67,222     +428.1 ps   +36.7 ps              about 4 min
+   ``mk_guard``        ``20a59c72e7``  64,963     +149.9 ps   +36.7 ps              about 5 min
    ``mk_regs``         ``4067d20929``  29,224     +716.0 ps   +47.4 ps              2 min 23 s, 0.3 GB
    ``mk_ogcorr``       ``fec5e422c4``  29,157     +333.8 ps   +48.3 ps              165 s, 0.2 GB
    ``mk_calsched``     ``a717c0f965``  10,000     +91.3 ps    +1.4 ps               65 s, 0.2 GB
    ``mk_axis_out``     ``2772090bd9``  5,195      +399.4 ps   -1.4 ps, 294 failing  26 s, 0.2 GB
    ``mk_ingest``       ``e8b0749680``  4,678      +1161.3 ps  +36.7 ps              19 s, 0.2 GB
-   ``mk_gsi_stage``    ``c36e7e5343``  1,983,885  +59.4 ps    +36.7 ps              14 min 5 s, 2.5 GB
+   ``mk_gsi_stage``    ``d167e55736``  1,911,275  +258.0 ps   +36.7 ps              8 min 18 s, 2.2 GB
    glue of ``mk_top``  ``859d3184d8``  0          +1253.1 ps  +21.7 ps              40 s, 2.4 GB
    ==================  ==============  =========  ==========  ====================  ===================
 
 Every netlist meets both checks, except the hold of ``mk_axis_out`` at its
 macro write pins, where with ideal clocks a flop that drives a macro pin is 1
 to 2 ps short of the 50 ps macro hold. The stage netlist keeps aGSI
-(177,410 cells), Pass 1 slots 0, 1 and 2 (102,029, 102,119 and 75,793), one
-Pass 2 lane (94,155) and its own module (20,054). Every kept module meets
-setup, the least slack being +59.4 ps in Pass 1 slot 0 and +111.5 ps in Pass 1
-slot 2.
+(171,978 cells), Pass 1 slots 0, 1 and 2 (79,079, 83,403 and 69,561), one
+Pass 2 lane (92,935) and its own module (20,294). It was timed by ``make
+synth-stage-sta`` and ``make synth-stage-hold``. Every kept module meets
+setup, Pass 1 slots 0 to 2 with +456.6, +478.1 and +430.0 ps, aGSI with
++731.2 ps and the Pass 2 lanes with +258.0 ps, the least of the stage. The
+stage netlist before the register stage on the Pass 1 window select
+(``c36e7e5343``, 1,983,885 cells) met with +59.4 ps in Pass 1 slot 0.
 
 7. Layout
 =========
@@ -343,8 +348,8 @@ the cells of their synthesis.
    ``mk_calsched``         ``mk_calsched``    10,000  100 %   whole unit, two macros
    ``mk_ogcorr``           ``mk_ogcorr``      29,157  100 %   whole unit
    ``mk_regs``             ``mk_regs``        29,496  100 %   whole unit, own floorplan
-   ``mk_guard``            ``mk_guard``       65,271  100 %   whole unit
-   ``mk_pbank``            ``mk_pbank``       67,416  100 %   whole unit, own floorplan
+   ``mk_guard``            ``mk_guard``       64,963  100 %   whole unit
+   ``mk_pbank``            ``mk_pbank``       67,222  100 %   whole unit, own floorplan
    ``mk_guard_resid``      ``mk_guard``       5,650   8.9 %   residual outlier test
    ``mk_pbank_div``        ``mk_pbank``       6,047   9.0 %   commit divider (``NUM_W`` 23, ``QUO_W`` 20, ``SIDE_W`` 62)
    ``mk_cos_lookup``       ``mk_farrow_est``  8,162   6.6 %   cosine table, own floorplan
@@ -356,7 +361,7 @@ the cells of their synthesis.
    ``mk_gsi_pass1_slot2``  ``mk_gsi_stage``   39,483  2.0 %   Pass 1 slot 2 of stage 1 (104-sample window), own SDC
    ``mk_guard_oob``        ``mk_guard``       45,109  70.9 %  out-of-band monitor
    ``mk_gsi_pass2``        ``mk_gsi_stage``   56,153  2.8 %   one Pass 2 lane of stage 1, 1 of 16, own SDC
-   ``mk_gsi_pass1``        ``mk_gsi_stage``   59,867  3.0 %   Pass 1 slot 0 of stage 1 (118-sample window), own SDC
+   ``mk_gsi_pass1``        ``mk_gsi_stage``   54,096  2.7 %   Pass 1 slot 0 of stage 1 (118-sample window), own SDC
    ``mk_gsi_agsi``         ``mk_gsi_stage``   96,707  4.9 %   aGSI unit of stage 1 at three slots
    ======================  =================  ======  ======  ==========================================================
 
@@ -438,21 +443,25 @@ wired straight to a unit port keep ``syn/constraint.sdc``. The budget of
    ``m_error``                         562.5 ps     562.5 ps  93.7 ps       93.75 ps  unit output, ``syn/constraint.sdc``
    ==================================  ===========  ========  ============  ========  ======================================
 
-The budgets of the stage runs on the stage netlist ``c36e7e5343`` are given
-below. The Pass 2 outputs take the figures of all 16 lanes (in parentheses).
+The budgets of the stage runs are given below, for Pass 1 on the stage
+netlist ``d167e55736`` of the register stage on the window select and for
+Pass 2 on ``c36e7e5343``. The layout of Pass 1 slot 2 in section 7.4 is of
+the RTL before that register stage and took the budget of ``c36e7e5343``
+(``s_lane`` 154.8 ps, ``s_window`` 348.8 ps, ``m_rg`` and ``m_centre``
+639.0 ps at most). The Pass 2 outputs take the figures of all 16 lanes (in parentheses).
 
 .. table:: Port budget of the stage runs, clock 1875 ps
 
    ======================  =======================  ===================  =========  =================  ========  ==============================
    Run                     Ports                    Longest, WC          Maximum    Shortest, BC       Minimum   Logic in the stage
    ======================  =======================  ===================  =========  =================  ========  ==============================
-   ``mk_gsi_pass1_slot2``  ``s_lane``               104.8 ps             154.8 ps   43.5 ps            43.5 ps   slot history register
-   ``mk_gsi_pass1_slot2``  ``s_window``             298.8 ps             348.8 ps   58.3 ps            58.3 ps   window history, valid gate
-   ``mk_gsi_pass1_slot2``  ``m_rg``, ``m_centre``   589.0 ps             639.0 ps   -6.8 ps            -6.8 ps   aGSI differences
+   ``mk_gsi_pass1_slot2``  ``s_lane``               100.5 ps             150.5 ps   43.5 ps            43.5 ps   slot history register
+   ``mk_gsi_pass1_slot2``  ``s_window``             419.9 ps             469.9 ps   57.4 ps            57.4 ps   history or stage input, valid gate
+   ``mk_gsi_pass1_slot2``  ``m_rg``, ``m_centre``   640.4 ps             690.4 ps   -6.9 ps            -6.9 ps   aGSI differences
    ``mk_gsi_pass1_slot2``  ``m_rg_clip``            19.3 ps              69.3 ps    -7.1 ps            -7.1 ps   aGSI clip register
-   ``mk_gsi_pass1``        ``s_lane``               110.4 ps             160.4 ps   44.0 ps            44.0 ps   slot history register
-   ``mk_gsi_pass1``        ``s_window``             298.8 ps             348.8 ps   57.2 ps            57.2 ps   window history, valid gate
-   ``mk_gsi_pass1``        ``m_rg``, ``m_centre``   1023.2 ps            1073.2 ps  -7.0 ps            -7.0 ps   aGSI products of slots 1 and 2
+   ``mk_gsi_pass1``        ``s_lane``               107.8 ps             157.8 ps   44.0 ps            44.0 ps   slot history register
+   ``mk_gsi_pass1``        ``s_window``             419.9 ps             469.9 ps   53.7 ps            53.7 ps   history or stage input, valid gate
+   ``mk_gsi_pass1``        ``m_rg``, ``m_centre``   1032.5 ps            1082.5 ps  -7.0 ps            -7.0 ps   aGSI products of slots 1 and 2
    ``mk_gsi_pass1``        ``m_rg_clip``            19.3 ps              69.3 ps    -7.1 ps            -7.1 ps   aGSI clip register
    ``mk_gsi_pass2``        ``s_model``, ``s_bank``  116.6 ps             166.6 ps   50.5 ps            50.5 ps   tag history registers
    ``mk_gsi_pass2``        ``s_window``             386.3 ps             436.3 ps   56.6 ps            56.6 ps   sample history, valid gate
@@ -527,13 +536,22 @@ at ``146b180`` and ``eefbaba`` had two threads each, one after the other, and
    ``mk_nlms_norm``        ``mk_nlms``, 18.6 %       54,252     57,726  +3.7 ps    +24.9 ps  0    1 h 29 min, 15.3 GB  ``0952f7e``  met
    ``mk_gsi_pass1_slot2``  ``mk_gsi_stage``, 2.0 %   39,483     43,566  +34.2 ps   +32.9 ps  0    57 min, 11.8 GB      ``6e8736c``  met, second attempt
    ``mk_gsi_pass2``        ``mk_gsi_stage``, 2.8 %   56,404     57,830  +52.3 ps   +45.2 ps  0    49 min, 15.6 GB      ``6e8736c``  met
+   ``mk_gsi_pass1``        ``mk_gsi_stage``, 2.7 %   54,096     55,678  +349.5 ps  +34.0 ps  0    1 h 5 min, 15.4 GB   ``5848a81``  met, second attempt
    ======================  ========================  =========  ======  =========  ========  ===  ===================  ===========  ===========================
 
-The second attempts of ``mk_nlms_loop`` and ``mk_gsi_pass1_slot2`` and the
-run of ``mk_gsi_pass2`` took the port budget of section 7.2.1, and the stage
-runs at ``6e8736c`` had four threads each, one after the other. Its first attempt failed setup at 74 endpoints, all from the
-input ``s_lane`` at the 562.5 ps budget of ``syn/constraint.sdc``, while the
-stage netlist meets slot 2 with +111.5 ps. The two corners that fail no run are given below where reported.
+The second attempts of ``mk_nlms_loop``, ``mk_gsi_pass1_slot2`` and
+``mk_gsi_pass1`` and the run of ``mk_gsi_pass2`` took the port budget of
+section 7.2.1, and the stage runs had four threads each. The second attempt
+of ``mk_gsi_pass1`` is of the RTL with the register stage on the window
+select (Merak-TIADC Iteration Stage Microarchitecture, section 2), and its
+detailed routing waited 5 minutes for memory, which its time includes. Three
+rows are of earlier RTL of their module: ``mk_regs`` before the write limits,
+``mk_guard_resid`` before the outlier test on the folded error (``7ab2cf1``)
+and ``mk_gsi_pass1_slot2`` before the register stage on the window select. A
+run of ``mk_regs`` on the write limits was stopped in detailed routing to free
+memory for ``mk_gsi_pass1`` and gave no figure. The first attempts are listed
+further below. The two corners that fail no run are
+given below where reported.
 
 .. table:: Setup at the fast corner and hold at the slow corner
 
@@ -553,6 +571,7 @@ stage netlist meets slot 2 with +111.5 ps. The two corners that fail no run are 
    ``mk_nlms_norm``        +739.6 ps   +54.0 ps
    ``mk_gsi_pass1_slot2``  +842.7 ps   +67.4 ps
    ``mk_gsi_pass2``        +792.8 ps   +40.8 ps
+   ``mk_gsi_pass1``        +708.7 ps   +67.9 ps
    ======================  ==========  =========
 
 The attempts that gave no layout are listed below, one line each. The
@@ -683,12 +702,16 @@ of lines and branches.
    ``7cc2e53``  6      27 min (1,632 s)  82         not given        3,394 s user, 227 s system, 3.3 GB
    ``ae9f49f``  6      23 min (1,408 s)  82         not given        3,259 s user, 220 s system, 3.3 GB
    ``bdda73b``  8      17 min (1,039 s)  83         974 s            2,410 s user, 165 s system
+   ``a8c39e2``  2      28 min (1,704 s)  86         not given        not given
    ===========  =====  ================  =========  ===============  ==================================
 
 The RTL of ``0952f7e`` and ``7fbdee1`` is that of ``de623b8``, and ``make ci``
 reads the same files at ``ae9f49f`` as at ``7cc2e53``. The run at ``bdda73b``
-shared eight cores with a layout run of four threads. Both two-core runs miss
-the half hour that CI aims at, mostly in the top-level build.
+shared eight cores with a layout run of four threads, and the run at
+``a8c39e2`` ran on cores 0 and 1 while detailed routing, gate-level builds and
+the stage timing used the others. Every run is inside the two hours that CI
+must keep, and the two-core runs at ``0952f7e`` and ``7fbdee1`` miss the half
+hour that it aims at, mostly in the top-level build.
 
 10. Gate-Level Simulation
 =========================
@@ -772,12 +795,14 @@ Each netlist runs with a reset of one clock edge, the hardest case, and of
 four. A valid from another unit is low in the first cycle after reset, or for N
 cycles with ``low <N>`` (``low 5`` on ``fe_slot_use``, ``low 0`` on
 ``sched_slot_valid``, ``low 3`` on the tag valid of ``mk_ogcorr``, ``low 6``
-on that of ``mk_bweq``, ``low 1`` on the other valids of ``mk_ingest``,
-``mk_guard`` and ``mk_nlms``), and the run of the producing unit fails when its
-output is high or unknown in those cycles. A row into the stage names the one
-instance that its source drives (stage 1). The tag valid bits from the stage
-into ``mk_bweq`` and ``mk_guard`` have no ``low`` row, so their low first
-cycle is assumed, and the hold of ``mk_bweq`` counts its own six reset stages
+on that of ``mk_bweq``, ``low 19`` on that of stage 1 into ``mk_guard``,
+``low 1`` on the other valids of ``mk_ingest``, ``mk_guard`` and
+``mk_nlms``), and the run of the producing unit fails when its output is high
+or unknown in those cycles. A row into the stage names the one instance that
+its source drives (stage 1). The two tag valid bits from stage 6 into
+``mk_bweq`` and into the out-of-band monitor of ``mk_guard`` have no ``low``
+row, because the stage netlist runs as stage 1 only, so their low first cycle
+is assumed, and the hold of ``mk_bweq`` counts its own six reset stages
 only. Before the first edge every reset flop and at least one
 checked output must be unknown, and every reset flop must be known after reset.
 The checked outputs are sampled 2 ns before every edge for the unit's cycle
@@ -792,41 +817,44 @@ of ``dv/gate/reset_breaks.txt`` and fails when the check misses it.
 ------------
 
 The runs below used the netlists of section 6.6 at seed 1 (``make gate
-GATE_UNITS=<entry>``), on clones of ``0952f7e`` (RTL of ``de623b8``) and on
-``d666040`` (RTL of ``0952f7e``). "Two" stands for ``top.smoke`` and
-``top.mode_change``, "four" adds ``top.bandwidth`` and ``top.apb_read_timing``,
-and "exact" means that every record matched the model (3,215, 3,110, 11,545 and
-5,331 records). The peak is that of Verilator.
+GATE_UNITS=<entry>``). Each row gives the last run of its entry and the
+commit of the tree it ran on, with the other units in their RTL of that
+commit. "Two" stands for ``top.smoke`` and ``top.mode_change``, "four" adds
+``top.bandwidth`` and ``top.apb_read_timing``, and "exact" means that every
+record matched the model (3,215, 3,110, 11,545 and 5,331 records). The peak
+is that of Verilator.
 
 .. table:: Gate-level runs, make gate
 
-   ==========================================  =======  ======  ==========  ================  ==========================================
-   Entry                                       Cells    Peak    At 0952f7e  At d666040        Digests
-   ==========================================  =======  ======  ==========  ================  ==========================================
-   ``glue+mk_ingest+mk_calsched+mk_axis_out``  19,889   2.8 GB  two exact   four exact        ``859d3184d8``, ``e8b0749680``,
-                                                                                              ``a717c0f965``, ``2772090bd9``
-   ``mk_ogcorr+mk_regs``                       58,653   3.3 GB  two exact   four exact        ``fec5e422c4``, ``46ca5c70a4``
-   ``mk_guard``                                65,271   3.5 GB  two exact   four exact        ``b8ac2f26bf``
-   ``mk_pbank``                                67,416   3.4 GB  two exact   four exact        ``a6847b85a1``
-   ``mk_farrow_est``                           123,955  5.1 GB  two exact   four, soak exact  ``fad4ba7928``
-   ``mk_bweq``                                 178,543  6.3 GB  two exact   four, soak exact  ``6e56c4359e``
-   ``mk_nlms``                                 291,874  8.7 GB  two exact   four exact        ``b6991e44f0``
-   ``stage.top``                               20,054   2.7 GB  not run     four exact        stage ``c36e7e5343``
-   ``stage.agsi``                              177,410  6.6 GB  two exact   not run           stage ``c36e7e5343``
-   ``stage.pass1_0``                           102,029  5.0 GB  two exact   not run           stage ``c36e7e5343``
-   ``stage.pass1_1``                           102,119  5.0 GB  not run     two exact         stage ``c36e7e5343``
-   ``stage.pass1_2``                           75,793   4.1 GB  not run     two exact         stage ``c36e7e5343``
-   ``stage.pass2``                             94,155   4.4 GB  not run     two exact         stage ``c36e7e5343``
-   ==========================================  =======  ======  ==========  ================  ==========================================
+   ==========================================  =======  ======  ================  ===========  ==========================================
+   Entry                                       Cells    Peak    Tests             Run at       Digests
+   ==========================================  =======  ======  ================  ===========  ==========================================
+   ``glue+mk_ingest+mk_calsched+mk_axis_out``  19,889   2.8 GB  four exact        ``d666040``  ``859d3184d8``, ``e8b0749680``,
+                                                                                               ``a717c0f965``, ``2772090bd9``
+   ``mk_ogcorr+mk_regs``                       58,653   3.3 GB  four exact        ``d666040``  ``fec5e422c4``, ``46ca5c70a4``
+   ``mk_regs``                                 29,224   2.8 GB  four exact        ``2ab3d29``  ``4067d20929``
+   ``mk_guard``                                64,963   3.5 GB  four exact        ``7ab2cf1``  ``20a59c72e7``
+   ``mk_pbank``                                67,222   3.4 GB  four exact        ``c009974``  ``3dd631c9dd``
+   ``mk_farrow_est``                           123,955  5.1 GB  four, soak exact  ``d666040``  ``fad4ba7928``
+   ``mk_bweq``                                 178,543  6.3 GB  four, soak exact  ``d666040``  ``6e56c4359e``
+   ``mk_nlms``                                 291,874  8.7 GB  four exact        ``d666040``  ``b6991e44f0``
+   ``stage.top``                               20,294   2.7 GB  four exact        ``5848a81``  stage ``d167e55736``
+   ``stage.pass1_0``                           79,079   3.9 GB  four exact        ``a8c39e2``  stage ``d167e55736``
+   ``stage.pass1_1``                           83,403   4.0 GB  four exact        ``a8c39e2``  stage ``d167e55736``
+   ``stage.pass1_2``                           69,561   3.8 GB  four exact        ``a8c39e2``  stage ``d167e55736``
+   ``stage.agsi``                              177,410  6.6 GB  two exact         ``0952f7e``  stage ``c36e7e5343``
+   ``stage.pass2``                             94,155   4.4 GB  two exact         ``d666040``  stage ``c36e7e5343``
+   ==========================================  =======  ======  ================  ===========  ==========================================
 
-The ``mk_regs`` netlist of the write limits (``4067d20929``, 29,224 cells)
-ran the four tests at commit ``2ab3d29``, exact, with a peak of 2.8 GB.
-``irq`` is high in 2,089 of the 2,455 cycles of ``top.apb_read_timing`` and low
-in the other tests, so the kept aGSI, Pass 1 and Pass 2 modules ran with
-``irq`` low only. ``top.soak`` (22,331 records) is the one test that sets the
-window-invalid term of ``mk_bweq`` on its own. The X-start results of ``make
-gate-reset`` on the same netlists are given below. The rows at ``d6e63f4`` have
-the held valids and the final count of reset flops, and the others, whose
+The RTL of ``0952f7e`` is that of ``de623b8``. The aGSI and Pass 2 modules,
+whose RTL did not change with the register stage on the Pass 1 window select,
+ran on the stage netlist before it (``c36e7e5343``) and not on
+``d167e55736``. ``irq`` is high in 2,089 of the 2,455 cycles of
+``top.apb_read_timing`` and low in the other tests, so the kept aGSI and
+Pass 2 modules ran with ``irq`` low only. ``top.soak`` (22,331 records) is
+the one test that sets the window-invalid term of ``mk_bweq`` on its own. The X-start results of ``make
+gate-reset`` on the same netlists are given below. The rows from ``d6e63f4`` on
+have the held valids and the final count of reset flops, and the others, whose
 netlists take no held valid, ran before it.
 
 .. table:: X-start check, make gate-reset
@@ -839,12 +867,12 @@ netlists take no held valid, ran before it.
    ``mk_axis_out``     68           1,024   ``d6e63f4``         passed
    ``mk_ogcorr``       88           512     ``14a9fe4``         passed, 3 and 6 hold samples
    ``mk_regs``         998          2,048   ``2ab3d29``         passed, 362 and 354 APB reads checked
-   ``mk_guard``        463          2,048   ``14a9fe4``         passed, 2 and 8 hold samples
+   ``mk_guard``        493          2,048   ``a8c39e2``         passed, 2 and 8 hold samples
    ``mk_farrow_est``   26           1,024   ``d6e63f4``         passed, 5 and 8 hold samples
    ``mk_nlms``         101          1,024   ``d6e63f4``         passed, 1 and 4 hold samples
-   ``mk_pbank``        5,791        2,048   before ``d6e63f4``  passed, one and four edges in two runs
+   ``mk_pbank``        5,855        2,048   ``c009974``         passed
    ``mk_bweq``         264          512     ``14a9fe4``         passed, 6 and 9 hold samples
-   stage, own module   1,223        512     before ``d6e63f4``  passed
+   stage, own module   1,224        512     ``5848a81``         passed, 19 and 22 hold samples
    glue of ``mk_top``  no cells     wiring  before ``d6e63f4``  passed, 16,498 unit input bits and 88 top-level control bits
    ==================  ===========  ======  ==================  ============================================================
 
@@ -855,8 +883,10 @@ depends on the mapping (1,409 in the ``mk_regs`` netlist ``46ca5c70a4``,
 held ``fe_slot_use`` low for 1,024 cycles, or held the tag valid of
 ``mk_ogcorr`` for 4 cycles or that of ``mk_bweq`` for 8 (a hold of 7 passes,
 because the bench holds the input of ``mk_bweq`` low in its own first cycle).
-The netlists at ``14a9fe4`` are those of section 6.6 (``fec5e422c4``,
-``6e56c4359e`` and ``b8ac2f26bf``). The glue check was not run again
+A hold of 20 cycles on the tag valid of stage 1 into ``mk_guard`` failed
+with a reset of four edges and passed with one, because the random input
+valid of the stage left that cycle low. The netlists at ``14a9fe4`` are those of section
+6.6 (``fec5e422c4`` and ``6e56c4359e``). The glue check was not run again
 with the held valids. Of the 13 removals of ``make gate-reset-break`` below, 10
 were found (seven units again at ``d6e63f4``, and ``ogcorr_tag_valid`` and
 ``bweq_window_valid`` at ``14a9fe4`` with their hold checks). The three missed bits are
@@ -877,7 +907,7 @@ overwritten before they are first read, so they cannot reach a port
    ``farrow_pass_age``    ``pass_age_reg[8]`` of ``mk_farrow_est``      missed
    ``bweq_window_valid``  ``valid_reg[0]`` of ``mk_bweq``               found, ``m_out_tag[0]`` not low in cycle 1
    ``nlms_busy``          ``busy_reg[3]`` of ``mk_nlms``                found, ``inc_busy_skip`` unknown in cycle 25
-   ``stage_tag_valid``    loop flop behind ``m_x_tag[0]`` of the stage  found, ``m_x_tag`` unknown in cycle 1, one edge
+   ``stage_tag_valid``    loop flop behind ``m_x_tag[0]`` of the stage  found, ``m_x_tag[0]`` not low in cycle 1, one edge
    ``guard_wdog_floor``   ``u_wdog.wd_floor[23]`` of ``mk_guard``       found, ``guard_floor`` unknown in cycle 0, one edge
    ``pbank_issue``        ``issue_item_reg[0]`` of ``mk_pbank``         missed
    ``pbank_pending``      ``pending_reg`` of ``mk_pbank``               found, ``commit_pending`` unknown in cycle 0

@@ -304,8 +304,10 @@ results are listed below.
      - ``make synth-stage``
      - 42 min 41 s, then 5 min 22 s of timing
 
-Only the last full run reflects the present RTL. It meets the 1875 ps clock
-with no failing endpoint. Mapping module by module doubles the cell count of
+The last full run is of the RTL before the register stage on the Pass 1
+window select and met the 1875 ps clock with no failing endpoint. The netlist
+of the present RTL (1,911,275 cells, +258.0 ps) is given in the Merak-TIADC
+Build and Check Flow, section 6.6. Mapping module by module doubles the cell count of
 the reduced stage, because the constant rows of a carry-save tree cannot be
 folded into ``mk_gsi_csa`` when that module is mapped on its own, which is why
 that mapping is no longer used.
@@ -313,7 +315,8 @@ that mapping is no longer used.
 8.2 Full Stage
 --------------
 
-The cell counts of the full run are taken from the flow's
+The table below is of the full run of section 8.1, before the register stage
+on the Pass 1 window select. The cell counts are taken from the flow's
 ``synth_stat.txt``, and the timing of each kept module from
 ``build/syn/stage_modules.txt``. Each module was mapped once, so the count of
 a Pass 2 lane is repeated sixteen times in the total. The table gives the

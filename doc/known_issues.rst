@@ -115,14 +115,13 @@ are reported without failing it. The open items are listed in the table.
      - Test and coverage share one build. Of the 21 unit runs, 13 were
        compared between the plain and the instrumented build and printed the
        same log. No top-level run was compared between them.
-   * - Continuous integration takes longer than the half hour it aims at
-     - ``.ci/run`` on a fresh clone took 32 min at ``0952f7e`` and 40 min at
-       ``7fbdee1`` on two cores, and 37 min at ``de623b8`` on eight cores, each
-       on a machine shared with other builds (Merak-TIADC Build and Check Flow,
-       section 9.1). The later runs on six shared cores took 27 and 23 min,
-       and 17 min at ``bdda73b`` on eight shared cores, which has not been
-       measured on two. The build of the top-level testbench takes most of
-       it (1,226 s and 1,503 s of the two-core runs).
+   * - Continuous integration can take longer than the half hour it aims at
+     - ``.ci/run`` on a fresh clone took 32 min at ``0952f7e``, 40 min at
+       ``7fbdee1`` and 28 min at ``a8c39e2`` on two cores, each on a machine
+       shared with other builds (Merak-TIADC Build and Check Flow, section
+       9.1), well inside the two hours that it must keep. The build of the
+       top-level testbench takes most of it (1,226 s and 1,503 s of the first
+       two).
    * - Verilator places no coverage point on a continuous assignment
      - Coverage of the datapath is judged by the exact model comparison.
    * - Formal proofs leave the arithmetic and ``mk_guard`` out
@@ -142,11 +141,12 @@ are reported without failing it. The open items are listed in the table.
        gate is a combinational path from the ``rst_n`` port, which the
        synthesis timing leaves out with every other reset path.
    * - Full-size ``mk_gsi_stage`` is far above the planned cell count
-     - ``make synth`` gives 1,983,885 cells for the stage against the planned
-       130,000 (Merak-TIADC Iteration Stage Microarchitecture, section 8.2)
-       and meets 1875 ps (+59.4 ps of setup at the slow corner, +36.7 ps of
-       hold at the fast corner, Merak-TIADC Build and Check Flow,
-       section 6.5). The sixteen Pass 2 lanes take 1.51 million cells.
+     - ``make synth-stage-netlist`` gives 1,911,275 cells for the stage
+       against the planned 130,000 (Merak-TIADC Iteration Stage
+       Microarchitecture, section 8.2) and meets 1875 ps (+258.0 ps of setup
+       at the slow corner, +36.7 ps of hold at the fast corner, Merak-TIADC
+       Build and Check Flow, section 6.6). The sixteen Pass 2 lanes take 1.49
+       million cells.
        ``syn/config.mk`` clears the flow's adder map, so no run maps the
        library's full-adder cell, and the ABC area script builds the adder
        trees from simple cells.
@@ -156,7 +156,7 @@ are reported without failing it. The open items are listed in the table.
        ``make synth`` has run as a whole since. Every netlist of the present
        RTL has been timed by its own target instead (section 6.6). Every
        unit was timed at both corners by ``make synth-unit``. The stage was
-       timed by ``make synth-stage-sta`` (+59.4 ps of setup at the slow
+       timed by ``make synth-stage-sta`` (+258.0 ps of setup at the slow
        corner, and every kept module) and ``make synth-stage-hold`` (+36.7 ps
        of hold at the fast corner). The glue was timed against the unit
        boundaries by ``make synth-glue-sta`` (+1253.1 ps of setup, +21.7 ps
@@ -165,11 +165,7 @@ are reported without failing it. The open items are listed in the table.
        What has not run on the present RTL is ``make synth`` as one run,
        with its steps side by side, so its wall-clock time and the step
        times of its table are not measured. The limits of section 6.4 still
-       apply to all of it. Before the watchdog decision was taken from one
-       sum, ``mk_guard`` gave -46.4 ps of setup at the slow corner on paths
-       from ``cfg_wdog_mult``. The old and new ``mk_guard_wdog`` were proved
-       equivalent with eqy at induction depth 5, by a check that is not kept
-       in the repository.
+       apply to all of it.
    * - Paths across unit boundaries are timed by budget only
      - ``make synth`` times every unit against the port delays of
        ``syn/constraint.sdc`` and the glue of ``mk_top`` register to
@@ -224,48 +220,39 @@ are reported without failing it. The open items are listed in the table.
        ideal clocks. Detailed routing needs about 19.6 and 22.5 GB, so each
        must run alone, and it has not been run (Merak-TIADC Build and Check
        Flow, section 7.5).
-   * - Pass 1 slot 0 misses setup from its lane select
-     - The first layout of ``mk_gsi_pass1`` (Pass 1 slot 0, the widest
-       window, ``make pnr-unit RUN=mk_gsi_pass1`` at ``6e8736c``) routed every
-       net with no violation and met hold (+32.2 ps), and missed setup at the
-       slow corner by 198.0 ps at 71 endpoints, every one on a path from
-       ``s_lane`` through the window select into ``filter_i.sum_reg``, with
-       the port budget taken from the stage netlist, where the slot meets with
-       +59.4 ps on ideal clocks. The lane select reaches the whole 118-sample
-       window ahead of the tap sum, and placement adds about 250 ps to it. A
-       register stage on the select is needed in the RTL before the second
-       attempt (Merak-TIADC Build and Check Flow, section 7.4).
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit
        netlist, the glue, and each part of the stage netlist in stage 1 (the
        aGSI module, Pass 1 slots 0 to 2, the Pass 2 lane module in lane 0 and
        the own module of the stage), one part at a time (Merak-TIADC Build
-       and Check Flow, section 10.4). The stage netlist is never simulated
+       and Check Flow, section 10.4). The aGSI and Pass 2 modules ran on the
+       stage netlist before the register stage on the Pass 1 window select,
+       which left their RTL unchanged. The stage netlist is never simulated
        whole. Each run keeps the other parts of stage 1, Pass 2 lanes 1 to 15
        and stages 2 to 6 in RTL.
-   * - The kept modules of the stage have run only the timing model at gate
-       level
+   * - The aGSI and Pass 2 modules of the stage have run only the timing
+       model at gate level
      - ``make gate`` runs ``top.bandwidth``, which takes the bandwidth
        model in auto mode, and ``top.apb_read_timing``, which raises ``irq``
        and clears it, besides ``top.smoke`` and ``top.mode_change``. All four
-       matched the model exactly on the glue, on every unit netlist and on
-       the own module of the stage, and ``top.soak``, the one test in which
-       the window-invalid term of ``mk_bweq`` reaches a beat on its own,
-       matched on ``mk_farrow_est`` and ``mk_bweq`` (Merak-TIADC Build and
-       Check Flow, section 10.4). The aGSI, Pass 1 and Pass 2 modules of the
-       stage netlist ran only ``top.smoke`` and ``top.mode_change``, in which
-       the timing model is in force and ``irq`` stays low.
-   * - The X-start check assumes a low first cycle for the stage's tag
-       valids
+       matched the model exactly on the glue, on every unit netlist, on the
+       own module of the stage and on Pass 1 slots 0 to 2, and ``top.soak``,
+       the one test in which the window-invalid term of ``mk_bweq`` reaches a
+       beat on its own, matched on ``mk_farrow_est`` and ``mk_bweq``
+       (Merak-TIADC Build and Check Flow, section 10.4). The aGSI and Pass 2
+       modules of the stage netlist ran only ``top.smoke`` and
+       ``top.mode_change``, in which the timing model is in force and ``irq``
+       stays low.
+   * - The X-start check assumes a low first cycle for two tag valids of
+       stage 6
      - The bench holds a valid from another unit low after reset, and the
        run of the producing unit checks that hold only where the row of the
        valid gives ``low <N>`` (Merak-TIADC Build and Check Flow, section
-       10.3). The tag valid bits from the stage into ``mk_bweq`` and
-       ``mk_guard`` have no such row. Two come from stage 6, which has no
-       netlist, and the one into ``s_x_tag`` of ``mk_guard`` comes from
-       stage 1, whose netlist has not run with a hold check, so their low
-       first cycle is assumed.
+       10.3). The tag valid bits from stage 6 into ``mk_bweq`` and into the
+       out-of-band monitor of ``mk_guard`` have no such row, because the
+       stage netlist runs as stage 1 only, so their low first cycle is
+       assumed.
    * - Stages 2 to 6 run in RTL in every gate-level run
      - ``make synth`` maps the stage for ``STAGE`` 1 only, so ``make gate``
        places stage netlist parts in stage 1 and keeps the other five stages

@@ -1248,9 +1248,9 @@ results are listed below. A negative slack is a timing failure.
      - Worst slack
      - Worst path
    * - mk_guard
-     - 64,237
-     - +102.6 ps
-     - ``cfg_outlier_mult[2]`` to ``u_resid.thr_reg[27]``
+     - 64,963
+     - +149.9 ps
+     - a pair register of ``u_oob`` to its product register
    * - mk_farrow_est
      - 123,955
      - +2.5 ps

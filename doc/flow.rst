@@ -527,6 +527,7 @@ at ``146b180`` and ``eefbaba`` had two threads each, one after the other, and
    ``mk_ogcorr``           whole                     29,157     32,188  +174.6 ps  +39.2 ps  0    2 h 4 min, 9.5 GB    ``4942a30``  met
    ``mk_calsched``         whole, two macros         10,000     10,602  +99.4 ps   +13.5 ps  0    28 min, 3.8 GB       ``146b180``  met
    ``mk_regs``             whole                     29,496     39,227  +279.9 ps  +52.2 ps  0    1 h 20 min, 13.2 GB  ``0952f7e``  met
+   ``mk_guard``            whole                     64,963     69,569  +41.7 ps   +25.2 ps  0    1 h 13 min, 21.5 GB  ``7ab2cf1``  met, second attempt
    ``mk_guard_resid``      ``mk_guard``, 8.9 %       5,650      6,311   +72.2 ps   +45.4 ps  0    1 h 1 min, 2.6 GB    ``157ea5c``  met
    ``mk_pbank_div``        ``mk_pbank``, 9.0 %       6,047      7,478   +688.0 ps  +28.5 ps  0    1 h 29 min, 3.2 GB   ``157ea5c``  met
    ``mk_gsi_agsi_slot1``   ``mk_gsi_stage``, 0.6 %   11,549     11,904  +158.0 ps  +32.0 ps  0    1 h 50 min, 3.9 GB   ``157ea5c``  met
@@ -544,7 +545,9 @@ The second attempts of ``mk_nlms_loop``, ``mk_gsi_pass1_slot2`` and
 section 7.2.1, and the stage runs had four threads each. The second attempt
 of ``mk_gsi_pass1`` is of the RTL with the register stage on the window
 select (Merak-TIADC Iteration Stage Microarchitecture, section 2), and its
-detailed routing waited 5 minutes for memory, which its time includes. Three
+detailed routing waited 5 minutes for memory, which its time includes. The
+whole ``mk_guard`` ran to global routing with two threads and then on with six
+in the same work folder, and its time is the sum of its steps. Three
 rows are of earlier RTL of their module: ``mk_regs`` before the write limits,
 ``mk_guard_resid`` before the outlier test on the folded error (``7ab2cf1``)
 and ``mk_gsi_pass1_slot2`` before the register stage on the window select. A
@@ -562,6 +565,7 @@ given below where reported.
    ``mk_axis_out``         +566.0 ps   +29.3 ps
    ``mk_calsched``         +578.7 ps   +24.6 ps
    ``mk_regs``             +649.9 ps   +68.3 ps
+   ``mk_guard``            +600.5 ps   +54.0 ps
    ``mk_guard_resid``      +618.0 ps   +13.0 ps
    ``mk_pbank_div``        +1045.4 ps  +31.9 ps
    ``mk_gsi_agsi_slot1``   +937.2 ps   +8.5 ps
@@ -609,50 +613,51 @@ it until the run has a layout.
 
 .. table:: Runs without a layout figure
 
-   ======================  ======  ==========================================================
+   ======================  ======  ==================================================================
    Run                     Cells   State
-   ======================  ======  ==========================================================
-   ``mk_guard_wdog``       13,574  no result of the second attempt is kept
-   ``mk_guard_oob``        45,109  not run
-   ``mk_gsi_pass1``        59,867  first attempt missed setup, -198.0 ps from ``s_lane`` (section 7.4)
-   ``mk_guard``            65,271  run to global routing only, setup -35.8 ps
-   ``mk_pbank``            67,416  run to global routing only, setup -83.8 ps
+   ======================  ======  ==================================================================
+   ``mk_guard_wdog``       13,574  no result of the second attempt, laid out inside the whole ``mk_guard``
+   ``mk_guard_oob``        45,109  not run, laid out inside the whole ``mk_guard``
+   ``mk_pbank``            67,222  run to global routing only, setup -0.53 ps on earlier RTL
    ``mk_gsi_agsi``         96,707  not run, above the 70,000 cells that detailed routing fits
    glue of ``mk_top``      0       instances and wires only, nothing to place
-   ======================  ======  ==========================================================
+   ======================  ======  ==================================================================
 
-Detailed routing needs about 0.28 MB per cell (15.3 GB for ``mk_nlms_norm`` at
-57,726 cells), so ``mk_gsi_pass1`` and ``mk_gsi_pass2`` must each run alone.
-The whole ``mk_guard`` and ``mk_pbank`` were run up to and including global
-routing (``grt``) with the SDCs of section 7.2.1 at commit ``2aa7d3e``, two
-threads each, side by side. The table gives their state. Slack after the clock
-tree step is read with placement parasitics, and after global routing from the
-flow's report of the step. Hold buffers are the cells named ``hold<N>``.
+Detailed routing needs about 0.3 MB per cell (15.4 GB for ``mk_gsi_pass1`` at
+55,678 cells, 21.5 GB for ``mk_guard`` at 69,569), so the runs above 40,000
+cells must each run alone. The whole ``mk_pbank`` was run up to and including
+global routing (``grt``) with the SDC of section 7.2.1 and two threads. Slack
+after the clock tree step is read with placement parasitics, and after global
+routing from the flow's report of the step. The first run at ``2aa7d3e``
+missed setup at 13 endpoints, most from ``target_reg`` through the mean sums.
+The second, at ``c96fdbe``, has the mean sums over two clocks, the alpha select
+one stage earlier and the products of ``hinv`` split, with every port of the
+unit in its old cycle (Merak-TIADC Parameter Bank, section 3).
 
-.. table:: Whole mk_guard and mk_pbank up to global routing, clock 1875 ps
+.. table:: Whole mk_pbank up to global routing, clock 1875 ps
 
-   ================================  =================================  ============================
-   Figure                            ``mk_guard``                       ``mk_pbank``
-   ================================  =================================  ============================
-   Cells, synthesis and after grt    65,271 and 69,988                  67,416 and 80,428
-   Hold buffers after the tree       0                                  12
-   Setup WC and hold BC, tree        -5.1 ps (20 endpoints), +16.6 ps   -42.7 ps (9), +0.3 ps
-   Setup WC and hold BC, grt         -35.8 ps (885), +25.4 ps           -83.8 ps (13), +12.3 ps
-   Clock tree and grt steps          15 min 39 s and 27 min 44 s        5 min 34 s and 20 min 45 s
-   Peak memory up to grt             1.82 GB                            2.18 GB
-   Detailed routing, estimated       19.6 GB                            22.5 GB
-   ================================  =================================  ============================
+   ================================  =================================  =====================================
+   Figure                            ``2aa7d3e``                        ``c96fdbe``
+   ================================  =================================  =====================================
+   Cells, synthesis and after grt    67,416 and 80,428                  67,919 and not read
+   Setup WC and hold BC, tree        -42.7 ps (9 endpoints), +0.3 ps    -25.3 ps (20), +1.2 ps
+   Setup WC and hold BC, grt         -83.8 ps (13), +12.3 ps            -0.53 ps (2), +13.1 ps
+   Worst path after grt              ``target_reg`` to the mean sums    ``cfg_mode[1]`` to ``est_load_alpha``
+   Peak memory up to grt             2.18 GB                            2.13 GB
+   ================================  =================================  =====================================
 
-Global routing found no overflow in either unit, and pin placement put the
-10,817 pins of ``mk_pbank`` into 14,820 slots on a die of 179.3 um. Nearly
-every failing setup path of ``mk_guard`` starts at ``nl_test_error`` and runs
-through the outlier test of ``mk_guard_resid`` into the load enable of the
-watchdog registers (about 1.68 ns of logic), and those of ``mk_pbank`` run
-between registers of the unit, most from ``target_reg`` through the mean sums.
-Read against ``syn/constraint.sdc``, the same clock-tree databases miss hold by
-202.9 ps (``mk_guard``, 2,471 endpoints, the earlier run at ``de2e53c`` got
-18,657 hold buffers) and 159.8 ps (``mk_pbank``). Detailed routing has not
-been run on either, and each must run alone at an estimated 0.28 MB per cell.
+At ``c96fdbe`` no path between registers fails (+117.8 ps after global
+routing), and the two failing endpoints are output ports fed from
+``cfg_mode`` through the load select. The RTL of ``c009974`` takes the load
+buses from the clamped staging values without the mode select, so
+``cfg_mode`` no longer reaches these ports, and it has not been laid out.
+Global routing found no overflow, and pin placement put the 10,817 pins of
+``mk_pbank`` into 14,820 slots on a die of 179.3 um. Detailed routing is
+estimated at 22.5 GB. The whole ``mk_guard`` missed setup by 35.8 ps after
+global routing at ``2aa7d3e``, on paths from ``nl_test_error`` through the
+outlier test into the load enable of the watchdog registers, and met at
+``7ab2cf1``, where the outlier test compares the folded error with the limits
+instead of its magnitude.
 
 8. Mutation Testing
 ===================

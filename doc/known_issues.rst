@@ -192,34 +192,30 @@ are reported without failing it. The open items are listed in the table.
        and taken as active high, because neither the Liberty nor the LEF
        view of the platform states its polarity.
    * - Layout covers part of the design
-     - Fourteen runs meet every layout check (Merak-TIADC Build and Check
+     - Sixteen runs meet every layout check (Merak-TIADC Build and Check
        Flow, section 7.4): ``mk_ingest``, ``mk_axis_out``, ``mk_ogcorr``,
-       ``mk_regs`` and ``mk_calsched`` whole, and ``mk_guard_resid``,
-       ``mk_pbank_div``, ``mk_cos_lookup``, ``mk_nlms_loop``,
-       ``mk_nlms_norm``, ``mk_bweq_lane``, ``mk_gsi_agsi`` at one slot, Pass 1
-       slot 2 and one Pass 2 lane (8.9 % of ``mk_guard``, 9.0 % of
+       ``mk_regs``, ``mk_calsched`` and ``mk_guard`` whole, and
+       ``mk_guard_resid``, ``mk_pbank_div``, ``mk_cos_lookup``,
+       ``mk_nlms_loop``, ``mk_nlms_norm``, ``mk_bweq_lane``, ``mk_gsi_agsi`` at
+       one slot, Pass 1 slots 0 and 2 and one Pass 2 lane (9.0 % of
        ``mk_pbank``, 6.6 % of ``mk_farrow_est``, 8.5 % and 18.6 % of
-       ``mk_nlms``, 6.9 % of ``mk_bweq``, 0.6 %, 2.0 % and 2.8 % of the
-       stage). The ``mk_regs`` run is of its RTL before the write limits.
-       ``mk_guard`` and ``mk_pbank`` whole were taken to global routing only
-       (next item). Pass 1 slot 0 missed setup in its first attempt (item
-       below). ``mk_guard_wdog``, ``mk_guard_oob`` and aGSI at three slots
-       have no result. ``mk_farrow_est``, ``mk_nlms``,
-       ``mk_bweq`` and the stage have no run as whole units, and their logic
-       outside the laid-out modules has no layout (section 7.5).
-   * - Whole ``mk_guard`` and ``mk_pbank`` miss setup after global routing
-     - With their port delays taken from a register clock pin
-       (``syn/pnr/mk_guard.sdc``, ``syn/pnr/mk_pbank.sdc``) the clock tree
-       step inserts 0 and 12 hold buffers, where the budget from the ideal
-       edge gave 18,657 in ``mk_guard``. After global routing ``mk_guard``
-       misses setup by 35.8 ps at 885 endpoints, nearly all on the paths from
-       ``nl_test_error`` through the outlier test of ``mk_guard_resid`` into
-       the load enable of the watchdog registers, and ``mk_pbank`` by 83.8 ps
-       at 13 endpoints between its own registers (from ``target_reg``
-       through the mean sums). Both meet 1875 ps in ``make synth-unit`` with
-       ideal clocks. Detailed routing needs about 19.6 and 22.5 GB, so each
-       must run alone, and it has not been run (Merak-TIADC Build and Check
-       Flow, section 7.5).
+       ``mk_nlms``, 6.9 % of ``mk_bweq``, 0.6 %, 2.7 %, 2.0 % and 2.8 % of the
+       stage). The layouts of ``mk_regs``, ``mk_guard_resid`` and Pass 1
+       slot 2 are of earlier RTL of their module. ``mk_pbank`` whole was
+       taken to global routing only (next item). The runs of
+       ``mk_guard_wdog`` and ``mk_guard_oob`` alone have no result, and these
+       modules are laid out inside the whole ``mk_guard``. aGSI at three slots
+       has no result, and Pass 1 slot 1 has no run.
+       ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no run as
+       whole units, and their logic outside the laid-out modules has no
+       layout (section 7.5).
+   * - Whole ``mk_pbank`` has no detailed routing
+     - With the mean sums over two clocks (``c96fdbe``) no path between
+       registers fails after global routing, and two output ports miss setup
+       by 0.53 ps, fed from ``cfg_mode`` through the load select. The present
+       RTL (``c009974``) takes that select off the port path and has not been
+       laid out. Detailed routing needs about 22.5 GB and must run alone
+       (Merak-TIADC Build and Check Flow, section 7.5).
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit

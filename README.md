@@ -10,9 +10,11 @@ iterations correct every sample and rebuild the reserved ones from the band
 limit, and each corrected block leaves as one AXI4-Stream beat after a fixed
 107 clocks.
 
-This is release 1.0. The RTL is hand-written Verilog-2005, the testbench is
-SystemVerilog under Verilator with a bit-accurate NumPy model, and synthesis
-and layout use the OpenROAD flow scripts for ASAP7. The ports, registers and
+This README describes release 1.0, whose layout sign-off is still open for
+the runs that section 4 lists as not met. The RTL is hand-written
+Verilog-2005, the testbench is SystemVerilog under Verilator with a
+bit-accurate NumPy model, and synthesis and layout use the OpenROAD flow
+scripts for ASAP7. The ports, registers and
 behaviour are specified in the Merak-TIADC Interface Specification, with
 the Datapath and Unit Contract, the Iteration Stage Microarchitecture, the
 Estimator and the Parameter Bank documents beside it in `doc/`.
@@ -118,10 +120,9 @@ other logic, stages 2 to 6 and the glue have no layout.
 Each figure below was measured by the make target of its row at the commit
 given. Simulations ran at seed 1, and timing is at 1875 ps with setup at the
 slow corner and hold at the fast corner. The requirement column holds the
-customer's figure. The RTL of `0952f7e` and `7fbdee1` is that of `de623b8`,
-and after `bdda73b` only the layout flow files and the documents changed.
-The target tests passed again at `bdda73b`, where their figures were not
-recorded. The full tables are in the Merak-TIADC Verification Plan, section
+customer's figure. The RTL of `0952f7e` and `7fbdee1` is that of `de623b8`.
+The target tests passed again in the CI runs at `bdda73b` and `a8c39e2`, where
+their figures were not recorded. The full tables are in the Merak-TIADC Verification Plan, section
 5, the Convergence Study, section 9, and the Build and Check Flow, sections
 6.5, 6.6, 7.4, 7.5, 9.1 and 10.4.
 
@@ -131,27 +132,26 @@ recorded. The full tables are in the Merak-TIADC Verification Plan, section
 | Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` | `0952f7e`, `7fbdee1` |
 | Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB | four seeds, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected and flagged | `make test T='top.target3_robustness*'` | `0952f7e`, `7fbdee1` |
 | Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode, readable | 107 cycles for 1,620 beats over 112 mode settings, `LATENCY` reads 107 | `make test T=top.target4_latency` | `0952f7e`, `7fbdee1` |
-| Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every top-level test | `make test` | `bdda73b` |
+| Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every top-level test | `make test` | `a8c39e2` |
 | Block-parallel form | convergence shown against a double-precision model | two-pass aGSI-Q with the committed tables 60.9 dB against 61.1 dB for the sequential aGSI in the target 1 case, largest shortfall 0.4 dB | `make study` | `5b19c63` |
-| Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | `bdda73b` |
-| Lint | Verilator `-Wall` and slang clean, every waiver with a reason | passed | `make lint` | `bdda73b` |
-| Elaboration | no latch, loop, undriven or multiply driven net | passed | `make elab` | `bdda73b` |
-| Code coverage | 90 % of lines and branches, the cover points of the test plan | 100 % of lines and branches, every cover point hit | `make coverage` | `bdda73b` |
-| Formal | proofs at small sizes of ordering, ownership, loss and progress | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | `bdda73b` |
-| Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | `bdda73b` |
-| CI time | aims at half an hour | 17 min on eight shared cores, not measured on two | `.ci/run` | `bdda73b` |
-| CI time, two cores | as above | 32 min and 40 min, above the aim | `.ci/run` | `0952f7e`, `7fbdee1` |
+| Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | `a8c39e2` |
+| Lint | Verilator `-Wall` and slang clean, every waiver with a reason | passed | `make lint` | `a8c39e2` |
+| Elaboration | no latch, loop, undriven or multiply driven net | passed | `make elab` | `a8c39e2` |
+| Code coverage | 90 % of lines and branches, the cover points of the test plan | 100 % of 382 lines and 457 branches, every cover point hit | `make coverage` | `a8c39e2` |
+| Formal | proofs at small sizes of ordering, ownership, loss and progress | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | `a8c39e2` |
+| Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | `a8c39e2` |
+| CI time | at most two hours on two cores, aims at half an hour | 28 min on two cores of a shared machine | `.ci/run` under `taskset -c 0,1` | `a8c39e2` |
 | Synthesis, one whole run | full-size design synthesized and timed, failing paths fixed in the RTL | every unit and the stage met, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 and +36.7 ps, 1 h 2 min, 6.2 GB peak | `make synth` | `aa03c9c` |
-| Synthesis, units of the present RTL | as above | both corners met in every unit but `mk_axis_out`, whose macro write pins miss hold by 1.4 ps with ideal clocks, `mk_regs` with its write limits 29,224 cells at +716.0 and +47.4 ps | `make synth-unit UNIT=<unit>` | `0952f7e`, `mk_regs` at `2ab3d29` |
-| Synthesis, stage and glue of the present RTL | as above | stage at +59.4 and +36.7 ps, glue at +1253.1 and +21.7 ps | `make synth-stage-netlist`, `make synth-glue-netlist`, then `make synth-stage-sta`, `make synth-stage-hold`, `make synth-glue-sta` | netlists at `0952f7e`, timed at `d666040` |
-| Layout, met | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | 14 runs met with 0 DRC, five whole units and nine modules, least setup slack +3.7 ps (`mk_nlms_norm`), least hold slack +1.7 ps (`mk_axis_out`) | `make pnr-unit RUN=<run>`, with `make pnr-budget RUN=<run>` first for the three runs with a port budget | `4942a30` (`mk_ogcorr`), `157ea5c` (`mk_guard_resid`, `mk_pbank_div`, `mk_gsi_agsi_slot1`), `0d1668a` (`mk_bweq_lane`), `0952f7e` (`mk_regs`, `mk_cos_lookup`, `mk_nlms_norm`), `fdf5898` (`mk_nlms_loop`), `6e8736c` (`mk_gsi_pass1_slot2`, `mk_gsi_pass2`), `146b180` (`mk_ingest`, `mk_calsched`), `eefbaba` (`mk_axis_out`) |
-| Layout, `mk_regs` of the write limits | as above | not run, the `mk_regs` layout is of its RTL before the write limits | `make pnr-unit RUN=mk_regs` | `0952f7e` |
-| Layout, `mk_guard` and `mk_pbank` whole | as above | not run to the end, taken to global routing with port delays from a register clock pin, 0 and 12 hold buffers, setup -35.8 and -83.8 ps, detailed routing not run (about 19.6 and 22.5 GB) | `make pnr-unit RUN=mk_guard`, `make pnr-unit RUN=mk_pbank` (flow to `grt`) | `2aa7d3e` |
-| Layout, `mk_gsi_pass1` (Pass 1 slot 0, 3.0 % of the stage) | as above | not met in the first attempt, 0 DRC, hold +32.2 ps, setup -198.0 ps at 71 endpoints on paths from the lane select `s_lane` into the window sum | `make pnr-unit RUN=mk_gsi_pass1` | `6e8736c` |
-| Layout, other modules | as above | `mk_guard_wdog` has no kept result of its second attempt, `mk_guard_oob` and `mk_gsi_agsi` at three slots were not run | `make pnr-unit RUN=<run>` | none |
-| Gate level, unit netlists and glue | the netlist passes one top-level test | `top.smoke`, `top.mode_change`, `top.bandwidth` and `top.apb_read_timing` exact with every unit netlist and the glue, `top.soak` exact with `mk_farrow_est` and `mk_bweq`, the four tests exact with the `mk_regs` netlist of the write limits | `make gate` | `0952f7e`, `d666040`, `mk_regs` at `2ab3d29` |
-| Gate level, stage netlist | as above | `top.smoke` and `top.mode_change` exact with each kept module in stage 1, the four tests exact with the own module of the stage | `make gate GATE_UNITS=stage.<part>` | `0952f7e`, `d666040` |
-| X-start | from X in Icarus, every control output known after reset | passed with resets of one and four edges for every unit netlist, the own module of the stage and the glue wiring | `make gate-reset` | `d6e63f4`, `14a9fe4`, `2ab3d29`, three netlists before `d6e63f4` |
+| Synthesis, units of the present RTL | as above | both corners met in every unit but `mk_axis_out`, whose macro write pins miss hold by 1.4 ps with ideal clocks; `mk_regs` 29,224 cells at +716.0 and +47.4 ps, `mk_guard` 64,963 cells at +149.9 and +36.7 ps, `mk_pbank` 67,222 cells at +428.1 and +36.7 ps | `make synth-unit UNIT=<unit>` | `0952f7e`, `mk_regs` at `2ab3d29`, `mk_guard` at `7ab2cf1`, `mk_pbank` at `c009974` |
+| Synthesis, stage and glue of the present RTL | as above | stage 1,911,275 cells at +258.0 and +36.7 ps, glue at +1253.1 and +21.7 ps | `make synth-stage-netlist`, `make synth-glue-netlist`, then `make synth-stage-sta`, `make synth-stage-hold`, `make synth-glue-sta` | stage at `19f82e7`, glue made at `0952f7e` and timed at `d666040` |
+| Layout, met | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | 16 runs met with 0 DRC, six whole units and ten modules, least setup slack +3.7 ps (`mk_nlms_norm`), least hold slack +1.7 ps (`mk_axis_out`) | `make pnr-unit RUN=<run>`, with `make pnr-budget RUN=<run>` first for the four runs with a port budget | `4942a30` (`mk_ogcorr`), `157ea5c` (`mk_guard_resid`, `mk_pbank_div`, `mk_gsi_agsi_slot1`), `0d1668a` (`mk_bweq_lane`), `0952f7e` (`mk_regs`, `mk_cos_lookup`, `mk_nlms_norm`), `fdf5898` (`mk_nlms_loop`), `6e8736c` (`mk_gsi_pass1_slot2`, `mk_gsi_pass2`), `146b180` (`mk_ingest`, `mk_calsched`), `eefbaba` (`mk_axis_out`), `5848a81` (`mk_gsi_pass1`), `7ab2cf1` (`mk_guard`) |
+| Layout, earlier RTL | as above | the `mk_regs`, `mk_guard_resid` and `mk_gsi_pass1_slot2` layouts are of their RTL before the write limits, the outlier test on the folded error and the register stage on the Pass 1 window select; a run of `mk_regs` on the write limits was stopped in detailed routing for memory | `make pnr-unit RUN=<run>` | as above |
+| Layout, `mk_guard` and `mk_pbank` whole | as above | `mk_guard` met in the second attempt, after the outlier test was moved off the watchdog path: setup +41.7 ps, hold +25.2 ps, 0 DRC, 69,569 cells, 21.5 GB; `mk_pbank` run to global routing only, setup -0.53 ps at two output ports on the RTL of `c96fdbe`, detailed routing not run (about 22.5 GB), the present RTL not laid out | `make pnr-unit RUN=mk_guard`, `make pnr-unit RUN=mk_pbank` (flow to `grt`) | `7ab2cf1`, `c96fdbe` |
+| Layout, `mk_gsi_pass1` (Pass 1 slot 0, 2.7 % of the stage) | as above | met in the second attempt, after a register stage on the window select: setup +349.5 ps, hold +34.0 ps, 0 DRC, 55,678 cells (the first attempt missed setup by 198.0 ps from the lane select) | `make pnr-budget RUN=mk_gsi_pass1`, `make pnr-unit RUN=mk_gsi_pass1` | `5848a81` |
+| Layout, other modules | as above | `mk_guard_wdog` and `mk_guard_oob` alone have no result and are laid out inside the whole `mk_guard`; `mk_gsi_agsi` at three slots and Pass 1 slot 1 were not run | `make pnr-unit RUN=<run>` | none |
+| Gate level, unit netlists and glue | the netlist passes one top-level test | `top.smoke`, `top.mode_change`, `top.bandwidth` and `top.apb_read_timing` exact with every unit netlist and the glue, `top.soak` exact with `mk_farrow_est` and `mk_bweq` | `make gate` | `d666040`, `mk_regs` at `2ab3d29`, `mk_guard` at `7ab2cf1`, `mk_pbank` at `c009974` |
+| Gate level, stage netlist | as above | the four tests exact with the own module and Pass 1 slots 0 to 2 of the present stage netlist, `top.smoke` and `top.mode_change` exact with the aGSI and Pass 2 modules of the netlist before the window register | `make gate GATE_UNITS=stage.<part>` | `5848a81`, `a8c39e2`; aGSI and Pass 2 at `0952f7e`, `d666040` |
+| X-start | from X in Icarus, every control output known after reset | passed with resets of one and four edges for every unit netlist, the own module of the stage and the glue wiring | `make gate-reset` | `d6e63f4`, `14a9fe4`, `2ab3d29`, `c009974`, `5848a81`, `a8c39e2`, the glue before `d6e63f4` |
 | X-start, single-reset removals | (no requirement) | 10 of 13 found, the 3 missed never reach a port | `make gate-reset-break` | `d6e63f4`, `14a9fe4` |
 
 ## 5. Known Issues
@@ -160,7 +160,7 @@ Every open item is listed with its reason in the Merak-TIADC Known Issues.
 The 13 known failures of `make test` are twelve estimator runs at Msigma 63
 or in the bandwidth model and one LMS run at the step size of the method
 paper, which miss the target 2 figure while their output equals the model.
-The layouts of section 4 that have not met every check, the CI time on two
-cores and the gate-level runs, which cover the design one part at a time,
-are open as well. Cascaded timing and bandwidth compensation, the first item
+The layouts of section 4 that have not met every check, the CI time against
+its half-hour aim and the gate-level runs, which cover the design one part at
+a time, are open as well. Cascaded timing and bandwidth compensation, the first item
 of the later work, is not built.

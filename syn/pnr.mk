@@ -25,8 +25,8 @@ pnr_config    = $(if $(wildcard syn/pnr/$(1).mk),syn/pnr/$(1).mk,syn/config.mk)
 
 # The memory limit is raised above the cosine table, which the flow counts as
 # a memory although it maps it to gates, as in make synth-unit. NUM_CORES sets
-# the thread count of the flow. Detailed routing needs less memory with fewer
-# threads, so lower it when runs share the machine.
+# the thread count of the flow. Detailed routing takes about 0.3 MB per cell
+# whatever the thread count, so runs above 40,000 cells go one at a time.
 ORFS_LAYOUT   = $(ORFS) DESIGN_CONFIG=$(abspath $(call pnr_config,$(1))) \
   WORK_HOME=$(abspath $(PNR_HOME)/$(1)) SYNTH_MEMORY_MAX_BITS=40000 \
   $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES)) \

@@ -603,6 +603,8 @@ stopped again with ``DRT-0255`` on 4 nets at the flipped macro.
    Pass 1 slot 0, first      ``6e8736c``             setup -198.0 ps at 71 endpoints from ``s_lane`` through the window select
                                                      into ``filter_i.sum_reg`` under the budget from the stage netlist, hold
                                                      +32.2 ps, 0 DRC, 81,125 cells, 1 h 29 min, 19.5 GB
+   ``mk_guard``, first       ``2aa7d3e``             run to global routing only, setup -35.8 ps at 885 endpoints from
+                                                     ``nl_test_error`` through the outlier test into the watchdog enables
    ========================  ======================  =========================================================================
 
 7.5 Not Laid Out

@@ -621,7 +621,7 @@ it until the run has a layout.
    ======================  ======  ==================================================================
    ``mk_guard_wdog``       13,574  no result of the second attempt, laid out inside the whole ``mk_guard``
    ``mk_guard_oob``        45,109  not run, laid out inside the whole ``mk_guard``
-   ``mk_pbank``            67,222  run to global routing only, setup -0.53 ps on earlier RTL
+   ``mk_pbank``            67,222  run to global routing only, setup -1.76 ps
    ``mk_gsi_agsi``         96,707  not run, above the 70,000 cells that detailed routing fits
    glue of ``mk_top``      0       instances and wires only, nothing to place
    ======================  ======  ==================================================================
@@ -639,21 +639,24 @@ unit in its old cycle (Merak-TIADC Parameter Bank, section 3).
 
 .. table:: Whole mk_pbank up to global routing, clock 1875 ps
 
-   ================================  =================================  =====================================
-   Figure                            ``2aa7d3e``                        ``c96fdbe``
-   ================================  =================================  =====================================
-   Cells, synthesis and after grt    67,416 and 80,428                  67,919 and not read
-   Setup WC and hold BC, tree        -42.7 ps (9 endpoints), +0.3 ps    -25.3 ps (20), +1.2 ps
-   Setup WC and hold BC, grt         -83.8 ps (13), +12.3 ps            -0.53 ps (2), +13.1 ps
-   Worst path after grt              ``target_reg`` to the mean sums    ``cfg_mode[1]`` to ``est_load_alpha``
-   Peak memory up to grt             2.18 GB                            2.13 GB
-   ================================  =================================  =====================================
+   ================================  =================================  =====================================  =========================================
+   Figure                            ``2aa7d3e``                        ``c96fdbe``                            ``c009974``
+   ================================  =================================  =====================================  =========================================
+   Cells, synthesis and after grt    67,416 and 80,428                  67,919 and not read                    67,222 and 74,011
+   Setup WC and hold BC, tree        -42.7 ps (9 endpoints), +0.3 ps    -25.3 ps (20), +1.2 ps                 +4.6 ps, +0.4 ps
+   Setup WC and hold BC, grt         -83.8 ps (13), +12.3 ps            -0.53 ps (2), +13.1 ps                 -1.76 ps (1), +14.2 ps
+   Worst path after grt              ``target_reg`` to the mean sums    ``cfg_mode[1]`` to ``est_load_alpha``  ``gd_rollback`` to ``est_load_beta[116]``
+   Peak memory up to grt             2.18 GB                            2.13 GB                                2.12 GB
+   ================================  =================================  =====================================  =========================================
 
 At ``c96fdbe`` no path between registers fails (+117.8 ps after global
 routing), and the two failing endpoints are output ports fed from
 ``cfg_mode`` through the load select. The RTL of ``c009974`` takes the load
 buses from the clamped staging values without the mode select, so
-``cfg_mode`` no longer reaches these ports, and it has not been laid out.
+``cfg_mode`` no longer reaches these ports. Its run (four threads) misses by
+1.76 ps at one output port, on the path from the input ``gd_rollback``
+through the load select, so a path from port to port now sets the slack of
+the unit.
 Global routing found no overflow, and pin placement put the 10,817 pins of
 ``mk_pbank`` into 14,820 slots on a die of 179.3 um. Detailed routing is
 estimated at 22.5 GB. The whole ``mk_guard`` missed setup by 35.8 ps after

@@ -210,12 +210,13 @@ are reported without failing it. The open items are listed in the table.
        whole units, and their logic outside the laid-out modules has no
        layout (section 7.5).
    * - Whole ``mk_pbank`` has no detailed routing
-     - With the mean sums over two clocks (``c96fdbe``) no path between
-       registers fails after global routing, and two output ports miss setup
-       by 0.53 ps, fed from ``cfg_mode`` through the load select. The present
-       RTL (``c009974``) takes that select off the port path and has not been
-       laid out. Detailed routing needs about 22.5 GB and must run alone
-       (Merak-TIADC Build and Check Flow, section 7.5).
+     - With the mean sums over two clocks no path between registers fails
+       after global routing. On the present RTL (``c009974``) one output port
+       misses setup by 1.76 ps after global routing, on the path from the
+       input ``gd_rollback`` through the load select to ``est_load_beta``,
+       where the budgets of both ports and the select share the period.
+       Detailed routing needs about 22.5 GB and must run alone (Merak-TIADC
+       Build and Check Flow, section 7.5).
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit

@@ -778,8 +778,11 @@ parameter.
 ``make gate-reset`` runs each netlist alone in Icarus with every flop and macro
 word unknown. Every port bit but ``clk`` and ``rst_n`` must have exactly one
 row in ``dv/gate/reset_ports.txt``, and every input row but ``data`` names its
-source, a checked output of another unit or a port of ``mk_top``. The roles are
-listed below.
+source, a checked output of another unit or a port of ``mk_top``. A bit index
+may be a sum of numbers and integers of ``rtl/mk_defs.vh``, and ``[lsb+:width]``
+is accepted, so the rows of the tag ports name the tag fields
+(``m_x_tag[TAG_CLIP_LSB+:LANES]``) and follow a change of the tag layout. The
+roles are listed below.
 
 .. table:: Port roles of the reset check
 

@@ -3,17 +3,26 @@
 // =============================================================================
 
 module mk_axis_out_props (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [255:0] s_out_data,
-    input logic [ 43:0] s_out_tag,
-    input logic         cmd_discard,
-    input logic         m_axis_tready,
-    input logic         pick_first,
-    input logic         pick_second
+    clk,
+    rst_n,
+    s_out_data,
+    s_out_tag,
+    cmd_discard,
+    m_axis_tready,
+    pick_first,
+    pick_second
 );
 
   `include "mk_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [255:0] s_out_data;
+  input logic [TAG_W-1:0] s_out_tag;
+  input logic cmd_discard;
+  input logic m_axis_tready;
+  input logic pick_first;
+  input logic pick_second;
 
   localparam int DATA_W = LANES * OUT_W;
   localparam int BEAT_W = TUSER_W + DATA_W;

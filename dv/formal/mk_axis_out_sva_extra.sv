@@ -3,18 +3,32 @@
 // =============================================================================
 
 module mk_axis_out_sva_extra (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [255:0] s_out_data,
-    input logic [ 43:0] s_out_tag,
-    input logic         cmd_discard,
-    input logic         m_axis_tready,
-    input logic         m_axis_tvalid,
-    input logic [255:0] m_axis_tdata,
-    input logic [ 39:0] m_axis_tuser,
-    input logic [  6:0] fifo_level,
-    input logic [  6:0] overflow_inc
+    clk,
+    rst_n,
+    s_out_data,
+    s_out_tag,
+    cmd_discard,
+    m_axis_tready,
+    m_axis_tvalid,
+    m_axis_tdata,
+    m_axis_tuser,
+    fifo_level,
+    overflow_inc
 );
+
+  `include "mk_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [255:0] s_out_data;
+  input logic [TAG_W-1:0] s_out_tag;
+  input logic cmd_discard;
+  input logic m_axis_tready;
+  input logic m_axis_tvalid;
+  input logic [255:0] m_axis_tdata;
+  input logic [39:0] m_axis_tuser;
+  input logic [6:0] fifo_level;
+  input logic [6:0] overflow_inc;
 
   localparam int DEPTH = 64;
   localparam int BEAT_W = 296;
@@ -27,7 +41,7 @@ module mk_axis_out_sva_extra (
   logic [BEAT_W-1:0] queue[$];
   logic flag_reg;
 
-  wire in_valid = s_out_tag[0];
+  wire in_valid = s_out_tag[TAG_VALID];
   wire pop = m_axis_tvalid && m_axis_tready;
   wire offered = queue.size() != 0;
   wire overflow = in_valid && queue.size() == DEPTH && !pop;
@@ -38,7 +52,13 @@ module mk_axis_out_sva_extra (
   wire [6:0] kept = discard ? 7'(offered && !pop) : 7'(queue.size()) - 7'(pop);
   wire in_flag = flag_reg || dropped != 7'd0;
   wire [BEAT_W-1:0] in_beat = {
-    2'b00, s_out_tag[11:8], s_out_tag[7], in_flag, s_out_tag[43:28], s_out_tag[27:12], s_out_data
+    2'b00,
+    s_out_tag[TAG_EVT_LSB+:TAG_EVT_W],
+    s_out_tag[TAG_WINV],
+    in_flag,
+    s_out_tag[TAG_CLIP_LSB+:LANES],
+    s_out_tag[TAG_RES_LSB+:LANES],
+    s_out_data
   };
   wire [BEAT_W-1:0] out_beat = {m_axis_tuser, m_axis_tdata};
   wire [BEAT_W-1:0] head = offered ? queue[0] : '0;

@@ -37,6 +37,7 @@ TOP_FILES = ROOT / "dv/tb/files.f"
 RESET_BENCH = ROOT / "dv/gate/tb_gate_reset.v"
 PORT_ROLES = ROOT / "dv/gate/reset_ports.txt"
 BREAK_TABLE = ROOT / "dv/gate/reset_breaks.txt"
+DEFS_FILE = ROOT / "rtl/mk_defs.vh"
 MACRO_MODEL = ROOT / "dv/sim_models/fakeregfile_64x64.v"
 VERILATOR_FLOP_MODEL = ROOT / "dv/gate/asap7_dff_verilator.v"
 SEQ_FILE = "asap7sc7p5t_SEQ_RVT_TT_220101.v"
@@ -602,6 +603,10 @@ def write_results(path, rows):
 OUTPUT_ROLES = ("check", "apb")
 DRIVEN_ROLES = ("valid", "strobe", "config", "known", "sample", "apb")
 PORT_SPEC = re.compile(r"([A-Za-z_]\w*)(?:\[(\d+)(?::(\d+))?\])?$")
+BIT_RANGE = re.compile(r"\[([^\]]*)\]")
+BIT_INDEX = re.compile(r"[+-]?\s*(?:[A-Za-z_]\w*|\d+)(?:\s*[+-]\s*(?:[A-Za-z_]\w*|\d+))*")
+BIT_TERM = re.compile(r"([+-]?)\s*([A-Za-z_]\w*|\d+)")
+DEFINE = re.compile(r"^\s*localparam\s+integer\s+(\w+)\s*=\s*(\d+)\s*;", re.M)
 VALUES = re.compile(r"(\d+)\.\.(\d+)(?::(\d+))?$")
 REGISTER = re.compile(r"^localparam\s+\[11:0\]\s+REG_(\w+)\s*=\s*12'h([0-9A-Fa-f]+)\s*;", re.M)
 APB_INPUTS = ("s_apb_psel", "s_apb_penable", "s_apb_pwrite", "s_apb_paddr", "s_apb_pwdata",
@@ -631,6 +636,42 @@ class Role:
             return self.port
         return f"{self.port}[{self.msb}]" if self.msb == self.lsb else \
             f"{self.port}[{self.msb}:{self.lsb}]"
+
+
+def defines():
+    """Plain integer localparams of rtl/mk_defs.vh, such as the tag fields."""
+    return {name: int(value) for name, value in DEFINE.findall(DEFS_FILE.read_text())}
+
+
+def resolve_bits(text, where):
+    """Port text with its bit indices resolved to numbers.
+
+    An index sums numbers and integers of rtl/mk_defs.vh, and [lsb+:width]
+    becomes [msb:lsb]. The port tables name the tag fields, so that their rows
+    follow a change of the tag layout.
+    """
+    def select(inside):
+        if "+:" in inside:
+            low, width = (int(index(part)) for part in inside.split("+:", 1))
+            return f"{low + width - 1}:{low}"
+        return ":".join(map(index, inside.split(":")))
+
+    def index(expression):
+        expression = expression.strip()
+        if expression.isdigit():
+            return expression
+        if not BIT_INDEX.fullmatch(expression):
+            raise GateError(f"{where}: cannot read the bit index {expression!r}")
+        names = defines()
+        total = 0
+        for sign, term in BIT_TERM.findall(expression):
+            if not term.isdigit() and term not in names:
+                raise GateError(f"{where}: {term} is not an integer of rtl/mk_defs.vh")
+            value = int(term) if term.isdigit() else names[term]
+            total += -value if sign == "-" else value
+        return str(total)
+
+    return BIT_RANGE.sub(lambda match: f"[{select(match.group(1))}]", text)
 
 
 def parse_port(text, where):
@@ -665,7 +706,7 @@ def read_roles():
                 raise GateError(f"{where}: cycles takes one number")
             cycles[unit] = int(fields[2])
             continue
-        port, msb, lsb = parse_port(fields[2], where)
+        port, msb, lsb = parse_port(resolve_bits(fields[2], where), where)
         row = Role(unit, role, port, msb, lsb, line=number)
         rest = fields[3:]
         if role == "data":
@@ -677,7 +718,7 @@ def read_roles():
             if role != "check" and not (role == "apb" and not rest):
                 if not rest:
                     raise GateError(f"{where}: an input names its source")
-                row.source = rest.pop(0)
+                row.source = resolve_bits(rest.pop(0), where)
             while rest:
                 word = rest.pop(0)
                 if word == "when" and rest and role in ("check", "known"):
@@ -1608,6 +1649,7 @@ def read_breaks():
         if len(fields) != 4:
             raise GateError(f"{runner.rel(BREAK_TABLE)}:{number}: cannot read {text!r}")
         name, unit, port, flop = fields
+        port = resolve_bits(port, f"{runner.rel(BREAK_TABLE)}:{number}")
         rows.append((name, unit, port, None if flop == "-" else flop))
     return rows
 

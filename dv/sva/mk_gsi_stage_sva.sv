@@ -5,20 +5,28 @@
 module mk_gsi_stage_sva #(
     parameter int STAGE      = 1,
     parameter int LANE_COUNT = 16,
-    parameter int SAMPLE_W   = 18,
-    parameter int TAG_BITS   = 44
+    parameter int SAMPLE_W   = 18
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic [LANE_COUNT*SAMPLE_W-1:0] s_x_data,
-    input logic [LANE_COUNT*SAMPLE_W-1:0] s_y_data,
-    input logic [           TAG_BITS-1:0] s_x_tag,
-    input logic [LANE_COUNT*SAMPLE_W-1:0] m_x_data,
-    input logic [LANE_COUNT*SAMPLE_W-1:0] m_y_data,
-    input logic [           TAG_BITS-1:0] m_x_tag
+    clk,
+    rst_n,
+    s_x_data,
+    s_y_data,
+    s_x_tag,
+    m_x_data,
+    m_y_data,
+    m_x_tag
 );
 
   `include "mk_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [LANE_COUNT*SAMPLE_W-1:0] s_x_data;
+  input logic [LANE_COUNT*SAMPLE_W-1:0] s_y_data;
+  input logic [TAG_W-1:0] s_x_tag;
+  input logic [LANE_COUNT*SAMPLE_W-1:0] m_x_data;
+  input logic [LANE_COUNT*SAMPLE_W-1:0] m_y_data;
+  input logic [TAG_W-1:0] m_x_tag;
 
   localparam int SPACING = 7;
   localparam int SLOTS = (LANE_COUNT + SPACING - 1) / SPACING;
@@ -132,8 +140,7 @@ endmodule
 bind mk_gsi_stage mk_gsi_stage_sva #(
     .STAGE     (STAGE),
     .LANE_COUNT(LANE_COUNT),
-    .SAMPLE_W  (X_W),
-    .TAG_BITS  (TAG_W)
+    .SAMPLE_W  (X_W)
 ) sva_i (
     .clk     (clk),
     .rst_n   (rst_n),

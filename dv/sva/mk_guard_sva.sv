@@ -3,43 +3,79 @@
 // =============================================================================
 
 module mk_guard_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 2:0] res_slot_valid,
-    input logic [ 2:0] res_slot_ovr,
-    input logic [ 2:0] res_slot_ovr_prev,
-    input logic        res_blk_valid,
-    input logic        res_ref_error,
-    input logic [ 2:0] gd_slot_accept,
-    input logic [ 1:0] inc_rej_ovr,
-    input logic [ 1:0] inc_rej_invalid,
-    input logic [ 1:0] inc_rej_outlier,
-    input logic [ 2:0] nl_test,
-    input logic [ 2:0] gd_outlier,
-    input logic [ 2:0] gd_mu_shift,
-    input logic        gd_rollback,
-    input logic        gd_oob,
-    input logic        inc_freeze,
-    input logic        inc_oob,
-    input logic        inc_acquire,
-    input logic        guard_acquire,
-    input logic        guard_last_good,
-    input logic        wd_diverge,
-    input logic        entry,
-    input logic [ 3:0] guard_evt,
-    input logic [17:0] cfg_mu,
-    input logic [17:0] mu_scaled,
-    input logic [43:0] s_x_tag,
-    input logic [43:0] m_x_tag,
-    input logic [43:0] s_out_tag,
-    input logic [43:0] m_out_tag,
-    input logic [ 4:0] event_count,
-    input logic        event_flag,
-    input logic        reject_first
+    clk,
+    rst_n,
+    res_slot_valid,
+    res_slot_ovr,
+    res_slot_ovr_prev,
+    res_blk_valid,
+    res_ref_error,
+    gd_slot_accept,
+    inc_rej_ovr,
+    inc_rej_invalid,
+    inc_rej_outlier,
+    nl_test,
+    gd_outlier,
+    gd_mu_shift,
+    gd_rollback,
+    gd_oob,
+    inc_freeze,
+    inc_oob,
+    inc_acquire,
+    guard_acquire,
+    guard_last_good,
+    wd_diverge,
+    entry,
+    guard_evt,
+    cfg_mu,
+    mu_scaled,
+    s_x_tag,
+    m_x_tag,
+    s_out_tag,
+    m_out_tag,
+    event_count,
+    event_flag,
+    reject_first
 );
 
-  localparam logic [43:0] EVENT_FIELD = 44'hF00;
-  localparam logic [43:0] OOB_FLAG = 44'h200;
+  `include "mk_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [2:0] res_slot_valid;
+  input logic [2:0] res_slot_ovr;
+  input logic [2:0] res_slot_ovr_prev;
+  input logic res_blk_valid;
+  input logic res_ref_error;
+  input logic [2:0] gd_slot_accept;
+  input logic [1:0] inc_rej_ovr;
+  input logic [1:0] inc_rej_invalid;
+  input logic [1:0] inc_rej_outlier;
+  input logic [2:0] nl_test;
+  input logic [2:0] gd_outlier;
+  input logic [2:0] gd_mu_shift;
+  input logic gd_rollback;
+  input logic gd_oob;
+  input logic inc_freeze;
+  input logic inc_oob;
+  input logic inc_acquire;
+  input logic guard_acquire;
+  input logic guard_last_good;
+  input logic wd_diverge;
+  input logic entry;
+  input logic [TAG_EVT_W-1:0] guard_evt;
+  input logic [17:0] cfg_mu;
+  input logic [17:0] mu_scaled;
+  input logic [TAG_W-1:0] s_x_tag;
+  input logic [TAG_W-1:0] m_x_tag;
+  input logic [TAG_W-1:0] s_out_tag;
+  input logic [TAG_W-1:0] m_out_tag;
+  input logic [4:0] event_count;
+  input logic event_flag;
+  input logic reject_first;
+
+  localparam logic [TAG_W-1:0] EVENT_FIELD = TAG_W'((1 << TAG_EVT_W) - 1) << TAG_EVT_LSB;
+  localparam logic [TAG_W-1:0] OOB_FLAG = TAG_W'(1) << (TAG_EVT_LSB + EVT_OOB);
 
   for (genvar s = 0; s < 3; s++) begin : g_slot
     // An accepted slot was valid, in a valid block and free of its own flags.
@@ -125,17 +161,17 @@ module mk_guard_sva (
 
   // Event flags of the block
   a_event_oob_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !guard_evt[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) !guard_evt[EVT_OOB]);
 
   a_event_rollback :
-  assert property (@(posedge clk) disable iff (!rst_n) gd_rollback |-> guard_evt[2]);
+  assert property (@(posedge clk) disable iff (!rst_n) gd_rollback |-> guard_evt[EVT_ROLLBACK]);
 
   // The watchdog event flop mirrors its count.
   a_event_flag :
   assert property (@(posedge clk) disable iff (!rst_n) event_flag == (event_count != 5'd0));
 
   a_event_acquire :
-  assert property (@(posedge clk) disable iff (!rst_n) guard_evt[3] == guard_acquire);
+  assert property (@(posedge clk) disable iff (!rst_n) guard_evt[EVT_ACQUIRE] == guard_acquire);
 
   a_acquire_after_reset :
   assert property (@(posedge clk) !rst_n |=> guard_acquire);
@@ -148,12 +184,12 @@ module mk_guard_sva (
   a_tag_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
       (m_x_tag & ~EVENT_FIELD) == (s_x_tag & ~EVENT_FIELD) &&
-      m_x_tag[11:8] == (s_x_tag[11:8] | guard_evt));
+      m_x_tag[TAG_EVT_LSB+:TAG_EVT_W] == (s_x_tag[TAG_EVT_LSB+:TAG_EVT_W] | guard_evt));
 
   a_tag_oob :
   assert property (@(posedge clk) disable iff (!rst_n)
       (m_out_tag & ~OOB_FLAG) == (s_out_tag & ~OOB_FLAG) &&
-      m_out_tag[9] == (s_out_tag[9] || gd_oob));
+      m_out_tag[TAG_EVT_LSB+EVT_OOB] == (s_out_tag[TAG_EVT_LSB+EVT_OOB] || gd_oob));
 
 endmodule
 

@@ -3,17 +3,24 @@
 // =============================================================================
 
 module mk_ingest_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [191:0] m_code_data,
-    input logic [ 43:0] m_code_tag,
-    input logic [  2:0] res_slot_valid,
-    input logic [ 11:0] res_slot_lane,
-    input logic         res_blk_valid
+    clk,
+    rst_n,
+    m_code_data,
+    m_code_tag,
+    res_slot_valid,
+    res_slot_lane,
+    res_blk_valid
 );
 
-  localparam int TAG_VALID = 0;
-  localparam int TAG_RES_LSB = 12;
+  `include "mk_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [191:0] m_code_data;
+  input logic [TAG_W-1:0] m_code_tag;
+  input logic [2:0] res_slot_valid;
+  input logic [11:0] res_slot_lane;
+  input logic res_blk_valid;
 
   // ---------------------------------------------------------------------------
   // Zeroed lanes
@@ -22,7 +29,7 @@ module mk_ingest_sva (
 
   always_comb begin
     zero_ok = 1'b1;
-    for (int lane = 0; lane < 16; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if ((!m_code_tag[TAG_VALID] || m_code_tag[TAG_RES_LSB+lane]) && m_code_data[12*lane+:12] != 12'h0)
         zero_ok = 1'b0;
     end

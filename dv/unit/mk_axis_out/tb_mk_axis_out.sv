@@ -4,8 +4,9 @@
 
 module tb_mk_axis_out;
 
+  `include "mk_defs.vh"
+
   localparam int DATA_W = 256;
-  localparam int TAG_W = 44;
   localparam int USER_W = 40;
   localparam int DEPTH = 64;
   localparam int MAX_CYCLES = 200000;
@@ -63,11 +64,11 @@ module tb_mk_axis_out;
     beat_t b;
     b.data        = data;
     b.user        = '0;
-    b.user[15:0]  = tag[27:12];
-    b.user[31:16] = tag[43:28];
+    b.user[15:0]  = tag[TAG_RES_LSB+:LANES];
+    b.user[31:16] = tag[TAG_CLIP_LSB+:LANES];
     b.user[32]    = flag;
-    b.user[33]    = tag[7];
-    b.user[37:34] = tag[11:8];
+    b.user[33]    = tag[TAG_WINV];
+    b.user[37:34] = tag[TAG_EVT_LSB+:TAG_EVT_W];
     return b;
   endfunction
 
@@ -101,7 +102,7 @@ module tb_mk_axis_out;
       end
 
       pop      = (held.size() != 0) && m_axis_tready;
-      overflow = s_out_tag[0] && (held.size() == DEPTH) && !pop;
+      overflow = s_out_tag[TAG_VALID] && (held.size() == DEPTH) && !pop;
       discard  = overflow || cmd_discard;
       count    = 0;
       if (discard) begin
@@ -118,7 +119,7 @@ module tb_mk_axis_out;
       beats_dropped += longint'(count);
       if (overflow) overflow_events++;
       if (count != 0) flag_pending = 1'b1;
-      if (s_out_tag[0] && !overflow) begin
+      if (s_out_tag[TAG_VALID] && !overflow) begin
         held.push_back(make_beat(s_out_data, s_out_tag, flag_pending));
         if (flag_pending) flagged_beats++;
         flag_pending = 1'b0;
@@ -136,11 +137,11 @@ module tb_mk_axis_out;
 
   task automatic drive_cycle(logic ready, logic discard_cmd = 1'b0);
     @(negedge clk);
-    s_out_data    = {8{$urandom()}};
-    s_out_tag     = TAG_W'({$urandom(), $urandom()});
-    s_out_tag[0]  = ($urandom_range(99) < valid_pct);
-    m_axis_tready = ready;
-    cmd_discard   = discard_cmd;
+    s_out_data           = {8{$urandom()}};
+    s_out_tag            = TAG_W'({$urandom(), $urandom()});
+    s_out_tag[TAG_VALID] = ($urandom_range(99) < valid_pct);
+    m_axis_tready        = ready;
+    cmd_discard          = discard_cmd;
     @(posedge clk);
     #1;
   endtask

@@ -4,18 +4,19 @@
 
 module tb_mk_bweq;
 
+  `include "mk_defs.vh"
   `include "mk_coeffs.vh"
 
   localparam int MAX_CYCLES = 100000;
   localparam int RUN_CYCLES = 20000;
   localparam int LATENCY = 6;
 
-  logic         clk = 1'b0;
-  logic         rst_n = 1'b0;
-  logic [287:0] s_x_data;
-  logic [ 43:0] s_x_tag;
-  logic [255:0] m_out_data;
-  logic [ 43:0] m_out_tag;
+  logic             clk = 1'b0;
+  logic             rst_n = 1'b0;
+  logic [    287:0] s_x_data;
+  logic [TAG_W-1:0] s_x_tag;
+  logic [    255:0] m_out_data;
+  logic [TAG_W-1:0] m_out_tag;
 
   always #2 clk = ~clk;
 
@@ -33,7 +34,7 @@ module tb_mk_bweq;
   // ---------------------------------------------------------------------------
   typedef struct {
     logic [287:0] data;
-    logic [43:0]  tag;
+    logic [TAG_W-1:0] tag;
   } block_t;
 
   block_t blocks     [longint];
@@ -53,38 +54,39 @@ module tb_mk_bweq;
   function automatic longint sample (longint n);
     longint b;
     b = (n >= 0) ? n / 16 : -1;
-    if (b < 0 || !blocks.exists(b) || !blocks[b].tag[0]) return 0;
+    if (b < 0 || !blocks.exists(b) || !blocks[b].tag[TAG_VALID]) return 0;
     return longint'($signed(blocks[b].data[18*(n%16)+:18]));
   endfunction
 
   // Blocks b-1 and b+1 both valid, so a window-invalid flag came from b-2
   function automatic bit neighbours_valid(longint b);
-    return blocks.exists(b - 1) && blocks[b-1].tag[0] && blocks[b+1].tag[0];
+    return blocks.exists(b - 1) && blocks[b-1].tag[TAG_VALID] && blocks[b+1].tag[TAG_VALID];
   endfunction
 
   function automatic void expect_block(longint b, output logic [255:0] data,
-                                       output logic [43:0] tag);
+                                       output logic [TAG_W-1:0] tag);
     tag = blocks[b].tag;
-    if (tag[2]) begin
-      if (!(b >= 2 && blocks[b-2].tag[0]) || !(b >= 1 && blocks[b-1].tag[0]) || !blocks[b+1].tag[0])
-        tag[7] = 1'b1;
+    if (tag[TAG_MODEL]) begin
+      if (!(b >= 2 && blocks[b-2].tag[TAG_VALID]) || !(b >= 1 && blocks[b-1].tag[TAG_VALID]) ||
+          !blocks[b+1].tag[TAG_VALID])
+        tag[TAG_WINV] = 1'b1;
     end
     for (int k = 0; k < 16; k++) begin
       longint acc, v;
-      if (tag[2]) begin
+      if (tag[TAG_MODEL]) begin
         acc = 0;
         for (int d = BWEQ_E_FIRST; d <= BWEQ_E_LAST; d++)
         acc += longint'(taps[d-BWEQ_E_FIRST]) * sample (16 * b + k - d);
         v = (acc + (1 << 20)) >>> 21;
       end else begin
-        v = (longint'($signed(blocks[b].data[18*k+:18])) * longint'(blocks[b].tag[0]) + 1) >>> 1;
+        v = (longint'($signed(blocks[b].data[18*k+:18])) * longint'(tag[TAG_VALID]) + 1) >>> 1;
       end
       if (v > 32767) begin
         v = 32767;
-        tag[28+k] = tag[28+k] | tag[0];
+        tag[TAG_CLIP_LSB+k] = tag[TAG_CLIP_LSB+k] | tag[TAG_VALID];
       end else if (v < -32768) begin
         v = -32768;
-        tag[28+k] = tag[28+k] | tag[0];
+        tag[TAG_CLIP_LSB+k] = tag[TAG_CLIP_LSB+k] | tag[TAG_VALID];
       end
       data[16*k+:16] = 16'(v);
     end
@@ -100,13 +102,15 @@ module tb_mk_bweq;
         if (m_out_tag !== '0) fail("tag not reset");
       end else begin
         logic [255:0] data;
-        logic [ 43:0] tag;
+        logic [TAG_W-1:0] tag;
+        logic [TAG_W-1:0] input_tag;
         expect_block(cycle - LATENCY, data, tag);
+        input_tag = blocks[cycle-LATENCY].tag;
         if (m_out_tag !== tag) fail($sformatf("tag %h, expected %h", m_out_tag, tag));
-        if (m_out_data !== data) fail($sformatf("data differs, model %0d", tag[2]));
-        clips += $countones(tag[43:28] & ~blocks[cycle-LATENCY].tag[43:28]);
-        if (tag[7] && !blocks[cycle-LATENCY].tag[7]) winv_set++;
-        if (tag[7] && !blocks[cycle-LATENCY].tag[7] && neighbours_valid(cycle - LATENCY))
+        if (m_out_data !== data) fail($sformatf("data differs, model %0d", tag[TAG_MODEL]));
+        clips += $countones(tag[TAG_CLIP_LSB+:LANES] & ~input_tag[TAG_CLIP_LSB+:LANES]);
+        if (tag[TAG_WINV] && !input_tag[TAG_WINV]) winv_set++;
+        if (tag[TAG_WINV] && !input_tag[TAG_WINV] && neighbours_valid(cycle - LATENCY))
           winv_back2++;
         if (blocks.exists(cycle - LATENCY - 2)) blocks.delete(cycle - LATENCY - 2);
       end
@@ -127,7 +131,7 @@ module tb_mk_bweq;
           18'($signed(16'($urandom())));
     end
     s_x_tag = {$urandom(), $urandom()};
-    s_x_tag[0] = ($urandom_range(99) >= valid_gap_pct);
+    s_x_tag[TAG_VALID] = ($urandom_range(99) >= valid_gap_pct);
   endtask
 
   initial begin

@@ -12,6 +12,7 @@ Usage: gen.py BUILD_DIR
 """
 
 import importlib.util
+import re
 import sys
 from pathlib import Path
 
@@ -22,16 +23,37 @@ ROOT = Path(__file__).resolve().parents[3]
 # -----------------------------------------------------------------------------
 # Contract constants
 # -----------------------------------------------------------------------------
+def read_defs():
+    """Plain integer localparams of rtl/mk_defs.vh."""
+    text = (ROOT / "rtl" / "mk_defs.vh").read_text()
+    pattern = r"^\s*localparam\s+integer\s+(\w+)\s*=\s*(\d+)\s*;"
+    return {name: int(value) for name, value in re.findall(pattern, text, re.MULTILINE)}
+
+
 STAGE = 3
 LAT_STAGE = 16
 X_W = 18
 V_W = 20
 HINV_W, HP1_W, HP2_W, HP3_W = 20, 20, 17, 14
-TAG_W = 44
-TAG_VALID, TAG_BANK, TAG_MODEL, TAG_FORM = 0, 1, 2, 3
-TAG_ITER_LSB, TAG_WINV, TAG_EVT_LSB = 4, 7, 8
-TAG_RES_LSB, TAG_CLIP_LSB = 12, 28
 PAD_BLOCKS = 16
+
+# Tag layout
+DEFS = read_defs()
+LANES = DEFS["LANES"]
+TAG_W = DEFS["TAG_W"]
+TAG_VALID = DEFS["TAG_VALID"]
+TAG_BANK = DEFS["TAG_BANK"]
+TAG_MODEL = DEFS["TAG_MODEL"]
+TAG_FORM = DEFS["TAG_FORM"]
+TAG_ITER_LSB = DEFS["TAG_ITER_LSB"]
+TAG_ITER_W = DEFS["TAG_ITER_W"]
+TAG_WINV = DEFS["TAG_WINV"]
+TAG_EVT_LSB = DEFS["TAG_EVT_LSB"]
+TAG_EVT_W = DEFS["TAG_EVT_W"]
+TAG_RES_LSB = DEFS["TAG_RES_LSB"]
+TAG_CLIP_LSB = DEFS["TAG_CLIP_LSB"]
+ITER_MASK = (1 << TAG_ITER_W) - 1
+LANE_MASK = (1 << LANES) - 1
 
 # Vector sets: name, seed, cycles, mid-stream reset (start, length). The
 # gap and slot sets take their length from their episode lists.
@@ -180,8 +202,8 @@ def make_stimulus(rng, cycles, reset, cfg):
 
         # modes
         if rng.random() < 1 / 60:
-            iteration = int(rng.integers(0, 8))
-        block_iter = int(rng.integers(0, 8)) if rng.random() < 0.03 else iteration
+            iteration = int(rng.integers(0, 1 << TAG_ITER_W))
+        block_iter = int(rng.integers(0, 1 << TAG_ITER_W)) if rng.random() < 0.03 else iteration
         if rng.random() < 1 / 80:
             form ^= 1
         block_form = form ^ 1 if rng.random() < 0.03 else form
@@ -205,12 +227,12 @@ def make_stimulus(rng, cycles, reset, cfg):
         if rng.random() < 0.05:
             tag |= 1 << TAG_WINV
         if rng.random() < 0.05:
-            tag |= int(rng.integers(0, 16)) << TAG_EVT_LSB
+            tag |= int(rng.integers(0, 1 << TAG_EVT_W)) << TAG_EVT_LSB
         tag |= res_mask << TAG_RES_LSB
         if rng.random() < 0.05:
-            tag |= int(rng.integers(0, 1 << 16)) << TAG_CLIP_LSB
-        if rng.random() < 0.02 and lanes < 16:
-            tag |= int(rng.integers(0, 1 << (16 - lanes))) << (TAG_RES_LSB + lanes)
+            tag |= int(rng.integers(0, 1 << LANES)) << TAG_CLIP_LSB
+        if rng.random() < 0.02 and lanes < LANES:
+            tag |= int(rng.integers(0, 1 << (LANES - lanes))) << (TAG_RES_LSB + lanes)
         tags[t] = tag
 
         # samples
@@ -450,7 +472,7 @@ def edge_blocks(rng, schedule, cfg):
         # modes, with a few blocks off the mode of their neighbours
         iteration = int(schedule.iteration[t])
         if rng.random() < 0.03:
-            iteration = int(rng.integers(0, 8))
+            iteration = int(rng.integers(0, 1 << TAG_ITER_W))
         form = int(schedule.form[t]) ^ int(rng.random() < 0.03)
         model = int(schedule.model[t]) ^ int(rng.random() < 0.03)
         valid = int(schedule.valid[t])
@@ -461,9 +483,9 @@ def edge_blocks(rng, schedule, cfg):
         tag |= form << TAG_FORM
         tag |= iteration << TAG_ITER_LSB
         if rng.random() < 0.05:
-            tag |= int(rng.integers(0, 16)) << TAG_EVT_LSB
+            tag |= int(rng.integers(0, 1 << TAG_EVT_W)) << TAG_EVT_LSB
         if rng.random() < 0.05:
-            tag |= int(rng.integers(0, 1 << 16)) << TAG_CLIP_LSB
+            tag |= int(rng.integers(0, 1 << LANES)) << TAG_CLIP_LSB
         tag |= int(masks[t]) << TAG_RES_LSB
         tags[t] = tag
 
@@ -621,7 +643,7 @@ def edge_counts(rst_n, tags, expected, stage, cfg):
     lanes = cfg.lanes
     cycles = len(rst_n)
     epoch = np.cumsum(np.concatenate([[0], np.diff(rst_n) > 0]))
-    readable = np.array([int(tag) & 1 for tag in tags], dtype=bool) & (rst_n == 1)
+    readable = np.array([int(tag) >> TAG_VALID & 1 for tag in tags], dtype=bool) & (rst_n == 1)
     counts = {"compared": 0, "window_edge": 0, "before_reset": 0, "newest_unread": 0}
     per_slot = {(lane, slot): 0 for slot in range(cfg.slots)
                 for lane in range(slot * SPACING, lanes)}
@@ -631,7 +653,9 @@ def edge_counts(rst_n, tags, expected, stage, cfg):
 
     for cycle, (check, tag, _, _) in enumerate(expected):
         block = cycle - LAT_STAGE
-        if not check or not tag & 1 or min(tag >> TAG_ITER_LSB & 7, 6) < stage:
+        if not check or not tag >> TAG_VALID & 1:
+            continue
+        if min(tag >> TAG_ITER_LSB & ITER_MASK, 6) < stage:
             continue
         reserved = [lane for lane in range(lanes) if tag >> (TAG_RES_LSB + lane) & 1]
         for slot, lane in enumerate(reserved):
@@ -722,7 +746,7 @@ def stage_epoch(first, last, tags, x, y, banks, stage, cfg):
         t = first - PAD_BLOCKS + index
         tag = block_tag[index]
         span = slice(index * lanes, (index + 1) * lanes)
-        iteration = min(tag >> TAG_ITER_LSB & 7, 6)
+        iteration = min(tag >> TAG_ITER_LSB & ITER_MASK, 6)
         if not valid[index]:
             outputs[t] = (tag, [0] * lanes, [0] * lanes)
             continue
@@ -817,8 +841,9 @@ def write_set(build, name, seed, cycles, reset, cfg):
     write_words(f"{prefix}_exp_y.hex", [pack(e[3], X_W) for e in expected], lanes * X_W)
     (build / f"{name}_meta.txt").write_text(f"{cycles} {STAGE}\n")
 
-    active = sum(1 for e in expected if e[1] & 1 and min(e[1] >> TAG_ITER_LSB & 7, 6) >= STAGE)
-    clipped = sum(bin(e[1] >> TAG_CLIP_LSB & 0xFFFF).count("1") for e in expected)
+    active = sum(1 for e in expected
+                 if e[1] >> TAG_VALID & 1 and min(e[1] >> TAG_ITER_LSB & ITER_MASK, 6) >= STAGE)
+    clipped = sum(bin(e[1] >> TAG_CLIP_LSB & LANE_MASK).count("1") for e in expected)
     print(f"{name}: {cycles} cycles, {active} active blocks, {clipped} clip flags out")
     print(f"{name}: {edge_counts(rst_n, tags, expected, STAGE, cfg)}")
 

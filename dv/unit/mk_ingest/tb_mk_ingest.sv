@@ -4,37 +4,39 @@
 
 module tb_mk_ingest;
 
+  `include "mk_defs.vh"
+
   localparam int MAX_CYCLES = 200000;
   localparam int RUN_CYCLES = 30000;
 
-  logic         clk = 1'b0;
-  logic         rst_n = 1'b0;
-  logic [191:0] s_adc_data;
-  logic [ 15:0] s_adc_ovr;
-  logic         s_adc_valid;
-  logic [ 31:0] cfg_lane_delay;
-  logic [  2:0] cfg_iter;
-  logic         cfg_form;
-  logic         bank_active;
-  logic         bank_model;
-  logic [ 15:0] sched_res_mask;
-  logic [  2:0] sched_slot_valid;
-  logic [ 11:0] sched_slot_lane;
-  logic [ 95:0] sched_slot_phase;
-  logic         sched_ref_error;
-  logic         ovr_clear;
-  logic [191:0] m_code_data;
-  logic [ 43:0] m_code_tag;
-  logic [  2:0] res_slot_valid;
-  logic [ 11:0] res_slot_lane;
-  logic [ 35:0] res_slot_code;
-  logic [ 95:0] res_slot_phase;
-  logic [  2:0] res_slot_ovr;
-  logic [  2:0] res_slot_ovr_prev;
-  logic         res_ref_error;
-  logic         res_blk_valid;
-  logic [ 15:0] res_ovr_vec;
-  logic [ 15:0] ovr_sticky;
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+  logic [         191:0] s_adc_data;
+  logic [          15:0] s_adc_ovr;
+  logic                  s_adc_valid;
+  logic [          31:0] cfg_lane_delay;
+  logic [TAG_ITER_W-1:0] cfg_iter;
+  logic                  cfg_form;
+  logic                  bank_active;
+  logic                  bank_model;
+  logic [          15:0] sched_res_mask;
+  logic [           2:0] sched_slot_valid;
+  logic [          11:0] sched_slot_lane;
+  logic [          95:0] sched_slot_phase;
+  logic                  sched_ref_error;
+  logic                  ovr_clear;
+  logic [         191:0] m_code_data;
+  logic [     TAG_W-1:0] m_code_tag;
+  logic [           2:0] res_slot_valid;
+  logic [          11:0] res_slot_lane;
+  logic [          35:0] res_slot_code;
+  logic [          95:0] res_slot_phase;
+  logic [           2:0] res_slot_ovr;
+  logic [           2:0] res_slot_ovr_prev;
+  logic                  res_ref_error;
+  logic                  res_blk_valid;
+  logic [          15:0] res_ovr_vec;
+  logic [          15:0] ovr_sticky;
 
   always #2 clk = ~clk;
 
@@ -81,14 +83,14 @@ module tb_mk_ingest;
   } input_t;
 
   typedef struct {
-    logic [191:0] code;
-    logic [15:0]  ovr;
-    logic         valid;
-    logic [43:0]  tag;
-    logic [2:0]   slot_valid;
-    logic [11:0]  slot_lane;
-    logic [95:0]  slot_phase;
-    logic         ref_error;
+    logic [191:0]     code;
+    logic [15:0]      ovr;
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+    logic [2:0]       slot_valid;
+    logic [11:0]      slot_lane;
+    logic [95:0]      slot_phase;
+    logic             ref_error;
   } aligned_t;
 
   input_t          inputs        [longint];
@@ -124,13 +126,13 @@ module tb_mk_ingest;
       end
     end
     a.tag = '0;
-    a.tag[0] = a.valid;
-    a.tag[1] = bank_active;
-    a.tag[2] = bank_model;
-    a.tag[3] = cfg_form;
-    a.tag[6:4] = cfg_iter;
-    a.tag[27:12] = sched_res_mask;
-    a.tag[43:28] = a.ovr;
+    a.tag[TAG_VALID] = a.valid;
+    a.tag[TAG_BANK] = bank_active;
+    a.tag[TAG_MODEL] = bank_model;
+    a.tag[TAG_FORM] = cfg_form;
+    a.tag[TAG_ITER_LSB+:TAG_ITER_W] = cfg_iter;
+    a.tag[TAG_RES_LSB+:LANES] = sched_res_mask;
+    a.tag[TAG_CLIP_LSB+:LANES] = a.ovr;
     a.slot_valid = sched_slot_valid;
     a.slot_lane = sched_slot_lane;
     a.slot_phase = sched_slot_phase;
@@ -160,7 +162,7 @@ module tb_mk_ingest;
         e = aligned[cycle-2];
         previous_ovr = (cycle >= 3) ? aligned[cycle-3].ovr : 16'h0;
         for (int k = 0; k < 16; k++)
-        expect_code[12*k+:12] = (e.valid && !e.tag[12+k]) ? e.code[12*k+:12] : 12'h0;
+        expect_code[12*k+:12] = (e.valid && !e.tag[TAG_RES_LSB+k]) ? e.code[12*k+:12] : 12'h0;
         if (m_code_tag !== e.tag) fail($sformatf("tag %h, expected %h", m_code_tag, e.tag));
         if (m_code_data !== expect_code) fail("codes differ");
         if (res_blk_valid !== e.valid) fail("block valid");
@@ -183,7 +185,8 @@ module tb_mk_ingest;
               fail($sformatf("slot %0d ovr_prev, lane %0d", s, lane));
             if (e.valid && res_slot_code[12*s+:12] !== e.code[12*lane+:12])
               fail($sformatf("slot %0d code", s));
-            if (lane == 0 && cycle >= 3 && aligned[cycle-3].tag[27]) lane0_after15++;
+            if (lane == 0 && cycle >= 3 && aligned[cycle-3].tag[TAG_RES_LSB+LANES-1])
+              lane0_after15++;
             if (prev) ovr_prev_seen++;
             slots_checked++;
           end
@@ -214,7 +217,7 @@ module tb_mk_ingest;
     s_adc_ovr  = '0;
     for (int k = 0; k < 16; k++) s_adc_ovr[k] = ($urandom_range(99) < ovr_pct);
     s_adc_valid = ($urandom_range(99) >= valid_gap_pct);
-    cfg_iter = 3'($urandom());
+    cfg_iter = TAG_ITER_W'($urandom());
     cfg_form = 1'($urandom());
     bank_active = 1'($urandom());
     bank_model = 1'($urandom());

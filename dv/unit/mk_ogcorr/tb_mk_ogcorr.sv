@@ -4,20 +4,22 @@
 
 module tb_mk_ogcorr;
 
+  `include "mk_defs.vh"
+
   localparam int MAX_CYCLES = 100000;
   localparam int RUN_CYCLES = 20000;
   localparam int LATENCY = 2;
 
-  logic         clk = 1'b0;
-  logic         rst_n = 1'b0;
-  logic [191:0] s_code_data;
-  logic [ 43:0] s_code_tag;
-  logic [319:0] bank_a_g;
-  logic [319:0] bank_b_g;
-  logic [479:0] bank_a_o;
-  logic [479:0] bank_b_o;
-  logic [287:0] m_x_data;
-  logic [ 43:0] m_x_tag;
+  logic             clk = 1'b0;
+  logic             rst_n = 1'b0;
+  logic [    191:0] s_code_data;
+  logic [TAG_W-1:0] s_code_tag;
+  logic [    319:0] bank_a_g;
+  logic [    319:0] bank_b_g;
+  logic [    479:0] bank_a_o;
+  logic [    479:0] bank_b_o;
+  logic [    287:0] m_x_data;
+  logic [TAG_W-1:0] m_x_tag;
 
   always #2 clk = ~clk;
 
@@ -39,7 +41,7 @@ module tb_mk_ogcorr;
   // ---------------------------------------------------------------------------
   typedef struct {
     logic [287:0] data;
-    logic [43:0]  tag;
+    logic [TAG_W-1:0] tag;
   } result_t;
 
   result_t expected[longint];
@@ -58,21 +60,21 @@ module tb_mk_ogcorr;
     for (int k = 0; k < 16; k++) begin
       longint c, g, o, v;
       c = longint'($signed(s_code_data[12*k+:12]));
-      g = s_code_tag[1] ? longint'($signed(bank_b_g[20*k+:20])) :
+      g = s_code_tag[TAG_BANK] ? longint'($signed(bank_b_g[20*k+:20])) :
           longint'($signed(bank_a_g[20*k+:20]));
-      o = s_code_tag[1] ? longint'($signed(bank_b_o[30*k+:30])) :
+      o = s_code_tag[TAG_BANK] ? longint'($signed(bank_b_o[30*k+:30])) :
           longint'($signed(bank_a_o[30*k+:30]));
       v = (c * g + o) >>> 13;
-      if (!s_code_tag[0] || s_code_tag[12+k]) begin
+      if (!s_code_tag[TAG_VALID] || s_code_tag[TAG_RES_LSB+k]) begin
         v = 0;
       end else if (v > 131071) begin
         clips++;
         v = 131071;
-        r.tag[28+k] = 1'b1;
+        r.tag[TAG_CLIP_LSB+k] = 1'b1;
       end else if (v < -131072) begin
         clips++;
         v = -131072;
-        r.tag[28+k] = 1'b1;
+        r.tag[TAG_CLIP_LSB+k] = 1'b1;
       end
       r.data[18*k+:18] = 18'(v);
     end
@@ -119,7 +121,7 @@ module tb_mk_ogcorr;
     @(negedge clk);
     s_code_data = {6{$urandom()}};
     s_code_tag = {$urandom(), $urandom()};
-    s_code_tag[0] = ($urandom_range(9) != 0);
+    s_code_tag[TAG_VALID] = ($urandom_range(9) != 0);
     if ($urandom_range(99) == 0) load_banks();
   endtask
 

@@ -318,7 +318,7 @@ stage netlist before the register stage on the Pass 1 window select
 =========
 
 ``make pnr`` lays out the runs of section 7.1 (``PNR_RUNS``, the units of
-``PNR_WHOLE`` and then every other config in ``syn/pnr/``) one after the other
+``PNR_WHOLE`` and then the module runs of ``syn/pnr/``) one after the other
 with the stock OpenROAD flow for ASAP7, from synthesis to GDS. Each run is
 ``make pnr-unit RUN=<run>``, which ends with the corner report and the checks
 of section 7.3. ``make pnr`` then writes the table and fails if any run
@@ -367,7 +367,11 @@ the cells of their synthesis.
    ======================  =================  ======  ======  ==========================================================
 
 A module synthesized alone keeps logic that its unit
-shares, so the shares of one unit need not add up.
+shares, so the shares of one unit need not add up. ``mk_guard_resid``,
+``mk_guard_wdog``, ``mk_guard_oob``, ``mk_pbank_div`` and ``mk_gsi_agsi`` run
+by name only and are left out of ``PNR_RUNS`` (``PNR_EXTRA``). The first four
+are laid out inside their whole unit, and ``mk_gsi_agsi`` at three slots needs
+about 29 GB in detailed routing, so ``mk_gsi_agsi_slot1`` stands for it.
 
 7.2 Kept and Reduced Modules
 ----------------------------
@@ -403,7 +407,7 @@ placement counts about 82 slots per micron of die edge one track apart).
    Run                Floorplan                               Reason
    =================  ======================================  ======================================================
    ``mk_regs``        20 % utilization, pins one track apart  9,208 port bits in 10,484 slots on a 128.7 um die edge
-   ``mk_pbank``       30 % utilization, pins one track apart  10,817 port bits in about 14,800 slots, estimated
+   ``mk_pbank``       30 % utilization, pins one track apart  10,817 port bits in 14,820 slots on a 179.3 um die
    ``mk_guard_wdog``  pins one track apart                    3,552 ports against 3,028 slots two tracks apart
    ``mk_axis_out``    30 % utilization, 6 um macro halo       five macros in a small die
    ``mk_cos_lookup``  25 %, density 0.45, cell padding        pin access of the cosine table
@@ -529,6 +533,7 @@ at ``146b180`` and ``eefbaba`` had two threads each, one after the other, and
    ``mk_calsched``         whole, two macros         10,000     10,602  +99.4 ps   +13.5 ps  0    28 min, 3.8 GB       ``146b180``  met
    ``mk_regs``             whole                     29,496     39,227  +279.9 ps  +52.2 ps  0    1 h 20 min, 13.2 GB  ``0952f7e``  met
    ``mk_guard``            whole                     64,963     69,569  +41.7 ps   +25.2 ps  0    1 h 13 min, 21.5 GB  ``7ab2cf1``  met, second attempt
+   ``mk_pbank``            whole                     67,222     77,587  +35.1 ps   +16.2 ps  0    1 h 26 min, 23.0 GB  ``c009974``  met, third attempt
    ``mk_guard_resid``      ``mk_guard``, 8.9 %       5,650      6,311   +72.2 ps   +45.4 ps  0    1 h 1 min, 2.6 GB    ``157ea5c``  met
    ``mk_pbank_div``        ``mk_pbank``, 9.0 %       6,047      7,478   +688.0 ps  +28.5 ps  0    1 h 29 min, 3.2 GB   ``157ea5c``  met
    ``mk_gsi_agsi_slot1``   ``mk_gsi_stage``, 0.6 %   11,549     11,904  +158.0 ps  +32.0 ps  0    1 h 50 min, 3.9 GB   ``157ea5c``  met
@@ -548,7 +553,10 @@ of ``mk_gsi_pass1`` is of the RTL with the register stage on the window
 select (Merak-TIADC Iteration Stage Microarchitecture, section 2), and its
 detailed routing waited 5 minutes for memory, which its time includes. The
 whole ``mk_guard`` ran to global routing with two threads and then on with six
-in the same work folder, and its time is the sum of its steps. Three
+in the same work folder, and its time is the sum of its steps. The whole
+``mk_pbank`` did the same with four threads and then six. Its detailed routing
+peaked at 23.0 GB, more than the 22 GB that the 24 GB machine leaves free, and
+ran with a 12 GB swap file. Three
 rows are of earlier RTL of their module: ``mk_regs`` before the write limits,
 ``mk_guard_resid`` before the outlier test on the folded error (``7ab2cf1``)
 and ``mk_gsi_pass1_slot2`` before the register stage on the window select. A
@@ -567,6 +575,7 @@ given below where reported.
    ``mk_calsched``         +578.7 ps   +24.6 ps
    ``mk_regs``             +649.9 ps   +68.3 ps
    ``mk_guard``            +600.5 ps   +54.0 ps
+   ``mk_pbank``            +336.2 ps   +46.7 ps
    ``mk_guard_resid``      +618.0 ps   +13.0 ps
    ``mk_pbank_div``        +1045.4 ps  +31.9 ps
    ``mk_gsi_agsi_slot1``   +937.2 ps   +8.5 ps
@@ -605,14 +614,16 @@ stopped again with ``DRT-0255`` on 4 nets at the flipped macro.
                                                      +32.2 ps, 0 DRC, 81,125 cells, 1 h 29 min, 19.5 GB
    ``mk_guard``, first       ``2aa7d3e``             run to global routing only, setup -35.8 ps at 885 endpoints from
                                                      ``nl_test_error`` through the outlier test into the watchdog enables
+   ``mk_pbank``, first       ``2aa7d3e``             run to global routing only, setup -83.8 ps at 13 endpoints from
+                                                     ``target_reg`` through the mean sums
+   ``mk_pbank``, second      ``c96fdbe``             run to global routing only, setup -0.53 ps at 2 output ports fed from
+                                                     ``cfg_mode`` through the load select
    ========================  ======================  =========================================================================
 
 7.5 Not Laid Out
 ----------------
 
-The runs below have no complete layout. ``make pnr`` has not run as a whole,
-and each of these runs but the glue, which is not one of ``PNR_RUNS``, fails
-it until the run has a layout.
+The runs below have no complete layout. ``make pnr`` has not run as a whole.
 
 .. table:: Runs without a layout figure
 
@@ -621,49 +632,22 @@ it until the run has a layout.
    ======================  ======  ==================================================================
    ``mk_guard_wdog``       13,574  no result of the second attempt, laid out inside the whole ``mk_guard``
    ``mk_guard_oob``        45,109  not run, laid out inside the whole ``mk_guard``
-   ``mk_pbank``            67,222  run to global routing only, setup -1.76 ps
-   ``mk_gsi_agsi``         96,707  not run, above the 70,000 cells that detailed routing fits
+   ``mk_gsi_agsi``         96,707  not run, above the memory of detailed routing here
    glue of ``mk_top``      0       instances and wires only, nothing to place
    ======================  ======  ==================================================================
 
 Detailed routing needs about 0.3 MB per cell (15.4 GB for ``mk_gsi_pass1`` at
-55,678 cells, 21.5 GB for ``mk_guard`` at 69,569), so the runs above 40,000
-cells must each run alone. The whole ``mk_pbank`` was run up to and including
-global routing (``grt``) with the SDC of section 7.2.1 and two threads. Slack
-after the clock tree step is read with placement parasitics, and after global
-routing from the flow's report of the step. The first run at ``2aa7d3e``
-missed setup at 13 endpoints, most from ``target_reg`` through the mean sums.
-The second, at ``c96fdbe``, has the mean sums over two clocks, the alpha select
-one stage earlier and the products of ``hinv`` split, with every port of the
-unit in its old cycle (Merak-TIADC Parameter Bank, section 3).
-
-.. table:: Whole mk_pbank up to global routing, clock 1875 ps
-
-   ================================  =================================  =====================================  =========================================
-   Figure                            ``2aa7d3e``                        ``c96fdbe``                            ``c009974``
-   ================================  =================================  =====================================  =========================================
-   Cells, synthesis and after grt    67,416 and 80,428                  67,919 and not read                    67,222 and 74,011
-   Setup WC and hold BC, tree        -42.7 ps (9 endpoints), +0.3 ps    -25.3 ps (20), +1.2 ps                 +4.6 ps, +0.4 ps
-   Setup WC and hold BC, grt         -83.8 ps (13), +12.3 ps            -0.53 ps (2), +13.1 ps                 -1.76 ps (1), +14.2 ps
-   Worst path after grt              ``target_reg`` to the mean sums    ``cfg_mode[1]`` to ``est_load_alpha``  ``gd_rollback`` to ``est_load_beta[116]``
-   Peak memory up to grt             2.18 GB                            2.13 GB                                2.12 GB
-   ================================  =================================  =====================================  =========================================
-
-At ``c96fdbe`` no path between registers fails (+117.8 ps after global
-routing), and the two failing endpoints are output ports fed from
-``cfg_mode`` through the load select. The RTL of ``c009974`` takes the load
-buses from the clamped staging values without the mode select, so
-``cfg_mode`` no longer reaches these ports. Its run (four threads) misses by
-1.76 ps at one output port, on the path from the input ``gd_rollback``
-through the load select, so a path from port to port now sets the slack of
-the unit.
-Global routing found no overflow, and pin placement put the 10,817 pins of
-``mk_pbank`` into 14,820 slots on a die of 179.3 um. Detailed routing is
-estimated at 22.5 GB. The whole ``mk_guard`` missed setup by 35.8 ps after
-global routing at ``2aa7d3e``, on paths from ``nl_test_error`` through the
-outlier test into the load enable of the watchdog registers, and met at
-``7ab2cf1``, where the outlier test compares the folded error with the limits
-instead of its magnitude.
+55,678 cells, 21.5 GB for ``mk_guard`` at 69,569 and 23.0 GB for ``mk_pbank``
+at 77,587), so the runs above 40,000 cells must each run alone. Of the whole
+``mk_pbank``, the two first attempts stopped after global routing. The third
+has the mean sums over two clocks, the alpha select one stage earlier, the
+products of ``hinv`` split and the load buses taken from the clamped staging
+values without the mode select, with every port of the unit in its old cycle
+(Merak-TIADC Parameter Bank, section 3). After global routing it missed
+setup by 1.76 ps at one output port, on the path from the input
+``gd_rollback`` through the load select, and it met after detailed routing.
+The whole ``mk_guard`` likewise missed by 0.18 ps after global routing at
+``7ab2cf1`` and met after detailed routing.
 
 8. Mutation Testing
 ===================

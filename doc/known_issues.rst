@@ -192,31 +192,23 @@ are reported without failing it. The open items are listed in the table.
        and taken as active high, because neither the Liberty nor the LEF
        view of the platform states its polarity.
    * - Layout covers part of the design
-     - Sixteen runs meet every layout check (Merak-TIADC Build and Check
+     - Seventeen runs meet every layout check (Merak-TIADC Build and Check
        Flow, section 7.4): ``mk_ingest``, ``mk_axis_out``, ``mk_ogcorr``,
-       ``mk_regs``, ``mk_calsched`` and ``mk_guard`` whole, and
+       ``mk_regs``, ``mk_calsched``, ``mk_guard`` and ``mk_pbank`` whole, and
        ``mk_guard_resid``, ``mk_pbank_div``, ``mk_cos_lookup``,
        ``mk_nlms_loop``, ``mk_nlms_norm``, ``mk_bweq_lane``, ``mk_gsi_agsi`` at
        one slot, Pass 1 slots 0 and 2 and one Pass 2 lane (9.0 % of
        ``mk_pbank``, 6.6 % of ``mk_farrow_est``, 8.5 % and 18.6 % of
        ``mk_nlms``, 6.9 % of ``mk_bweq``, 0.6 %, 2.7 %, 2.0 % and 2.8 % of the
        stage). The layouts of ``mk_regs``, ``mk_guard_resid`` and Pass 1
-       slot 2 are of earlier RTL of their module. ``mk_pbank`` whole was
-       taken to global routing only (next item). The runs of
+       slot 2 are of earlier RTL of their module. ``make pnr`` has not run
+       as a whole, only each of its runs on its own. The runs of
        ``mk_guard_wdog`` and ``mk_guard_oob`` alone have no result, and these
        modules are laid out inside the whole ``mk_guard``. aGSI at three slots
        has no result, and Pass 1 slot 1 has no run.
        ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no run as
        whole units, and their logic outside the laid-out modules has no
        layout (section 7.5).
-   * - Whole ``mk_pbank`` has no detailed routing
-     - With the mean sums over two clocks no path between registers fails
-       after global routing. On the present RTL (``c009974``) one output port
-       misses setup by 1.76 ps after global routing, on the path from the
-       input ``gd_rollback`` through the load select to ``est_load_beta``,
-       where the budgets of both ports and the select share the period.
-       Detailed routing needs about 22.5 GB and must run alone (Merak-TIADC
-       Build and Check Flow, section 7.5).
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit

@@ -14,8 +14,14 @@
 # syn/config.mk and names the unit, its cells and the copies of the module
 # (PNR_UNIT, PNR_UNIT_CELLS, PNR_COPIES). Runs go one after the other to bound
 # the memory.
+#
+# The module runs inside a whole unit (mk_guard_*, mk_pbank_div) and aGSI at
+# three slots stay runnable by name but are not in PNR_RUNS. The first are laid
+# out with their unit, and aGSI at three slots needs about 29 GB in detailed
+# routing, so one slot (mk_gsi_agsi_slot1) stands for it.
 PNR_WHOLE    := mk_ingest mk_axis_out mk_calsched mk_ogcorr mk_regs mk_guard mk_pbank
-PNR_REDUCED  := $(filter-out $(PNR_WHOLE),$(sort $(basename $(notdir $(wildcard syn/pnr/*.mk)))))
+PNR_EXTRA    := mk_guard_oob mk_guard_resid mk_guard_wdog mk_pbank_div mk_gsi_agsi
+PNR_REDUCED  := $(filter-out $(PNR_WHOLE) $(PNR_EXTRA),$(sort $(basename $(notdir $(wildcard syn/pnr/*.mk)))))
 PNR_RUNS     ?= $(PNR_WHOLE) $(PNR_REDUCED)
 PNR_HOME      = $(BUILD)/pnr
 PNR_TABLE     = $(PNR_HOME)/pnr_table.txt

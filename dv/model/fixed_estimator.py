@@ -226,7 +226,10 @@ class Estimator:
             loads = self.loads + ([cycle] if load is not None else [])
             self.tested = self.guard.residual_test(cycle, cfg, loads)
 
-        # End of cycle writes, the load last because it follows write-backs
+        # End of cycle writes, the load last because it follows write-backs. A
+        # load in T0+15 still cancels that slot's write-back (section 5.3).
+        if load is not None:
+            self.loads.append(cycle)
         for action in self.writes.pop(cycle, []):
             action()
         if load is not None:
@@ -310,7 +313,6 @@ class Estimator:
         limits = (ALPHA_LIMIT, BETA_LIMIT, PHI_LIMIT)
         self.state = [[clamp(value, limit) for value in values]
                       for values, limit in zip(load, limits)]
-        self.loads.append(cycle)
         phi = list(self.state[2])
 
         # A later load abandons the writes of this sweep

@@ -254,6 +254,31 @@ def test_manual_load_cancels_updates_in_flight():
     assert (np.round(run.state * 2 ** 22).astype(int) == expected).all()
 
 
+
+@pytest.mark.parametrize("load_at", [None, fe.WRITE_BACK - 1, fe.WRITE_BACK, fe.WRITE_BACK + 1])
+def test_load_in_write_back_cycle_cancels(load_at):
+    # A slot of T0 = 100 writes back at the end of T0+15, and a load in T0-13
+    # to T0+15 cancels it (Merak-TIADC Estimator, section 5.3).
+    t0 = 100
+    freq = 0x3400_0000
+    cfg = {"ref_freq": freq, "model": 0}
+    est = fe.Estimator()
+    est.pass_start, est.pass_key = -10_000, (freq, 0)
+    est.gains = fe.responses(freq, 0)
+    slot = {"t0": t0, "lane": 3, "code": 900, "mu": 1 << 16, "zeta": 0x432, "lms": False,
+            "u": fe.reference_terms(est.gains, 0x8000, 0x1234_5678)}
+    slot["steps"] = fe.normalization(slot["u"], 0, 0, 0, 0, slot["mu"], slot["zeta"], False)
+    est.loop_read(t0 + fe.LOOP_READ, slot)
+
+    load = [[0] * 16, [0] * 16, [0] * 16]
+    counts = {}
+    for cycle in range(t0 + fe.LOOP_READ + 1, t0 + 40):
+        here = load if load_at is not None and cycle == t0 + load_at else None
+        for name, value in est.step(cycle, cfg, None, here)["increments"].items():
+            counts[name] = counts.get(name, 0) + value
+    cancelled = load_at is not None and load_at <= fe.CANCEL_LAST
+    assert counts.get("update", 0) == (0 if cancelled else 1)
+
 # -----------------------------------------------------------------------------
 # Subfilter responses at any reference frequency
 # -----------------------------------------------------------------------------

@@ -55,7 +55,8 @@ The tables and their contents are listed below.
      - 131, 131, 130
    * - ``LPF_Q``
      - 103
-     - ``q[d] = w[d]/(1 - w[0])``, ``q[0] = 0``
+     - refit of ``w[d]/(1 - w[0])`` with ``w[0]`` held (section 3.3),
+       ``q[0] = 0``
      - 400
    * - ``LPF_W``
      - 103

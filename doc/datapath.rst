@@ -66,7 +66,8 @@ Each quantity has one format, listed below by its localparam names.
    * - alpha, beta, phi state
      - 24 (``PAR_W``)
      - 22
-     - clamp +-0.25, +-0.25, +-0.1 (``*_LIMIT``)
+     - clamp at +-``ALPHA_LIMIT`` and +-``BETA_LIMIT`` 1048576, +-``PHI_LIMIT``
+       419430 (LSB 2^-22)
    * - ``g``
      - 20 (``G_W``)
      - 18
@@ -143,8 +144,8 @@ tap of any window.
 The lane delay ``D_k`` (``LANE_DELAY`` bits ``2k+1:2k``) delays lane ``k``, so
 the aligned block of cycle ``t`` holds lane ``k`` from input cycle ``t-D_k``.
 Its valid bit is the AND of ``s_adc_valid`` over the sixteen input cycles
-``t-D_k``, and its over-range bits come with their lanes. The lane with delay 0
-is the latest lane, and latency is counted from it.
+``t-D_k``, and its over-range bits come with their lanes. Latency is counted
+from the aligned block.
 
 The tag of the aligned block of cycle ``t`` takes ``TAG_BANK`` and
 ``TAG_MODEL`` from ``bank_active`` and ``bank_model`` of mk_pbank in cycle
@@ -159,11 +160,12 @@ Up to three reserved samples are exported per block in ascending lane order
 (slot 0 holds the lowest lane). A slot carries its lane, its raw aligned code
 (not zeroed), its phase from mk_calsched, its own over-range bit, the
 over-range bit of the lane before it (lane 15 of the previous aligned block for
-lane 0), the block valid bit and the reference error bit (``res_ref_error``),
-which is ``sched_ref_error`` of the cycle that brought the block's reserved
-mask. The aligned over-range vector and block valid bit are exported every
-cycle for the guard's history. The export is aligned with the code output,
-``LAT_INGEST`` cycles after the port.
+lane 0, taken as it is also when that block is invalid), the block valid bit
+and the reference error bit (``res_ref_error``), which is ``sched_ref_error``
+of the cycle that brought the block's reserved mask. The aligned over-range
+vector and block valid bit are exported every cycle for the guard's history.
+The export is aligned with the code output, ``LAT_INGEST`` cycles after the
+port.
 
 Sticky over-range status sets for every over-range bit of a valid aligned
 block as the block leaves mk_ingest, so it reads 1 from three cycles after the

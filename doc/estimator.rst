@@ -1122,8 +1122,12 @@ register.
 ------------------------
 
 ``theta`` of one sub-ADC steps by ``16*Msigma*F`` between its updates. The
-step must stay away from 0 and from half a turn, or the regressor loses rank,
-and ``|G_1|`` grows with the frequency, so ``phi`` converges faster at higher
+step must stay away from 0 and from half a turn, or the regressor loses rank.
+The convergence figures are claimed for steps at least 0.25 turn from 0 and
+0.2 turn from half a turn, the smallest distances among the runs that meet
+the figure in the Verification Plan, section 5 (steps of 0.3, 0.7 and 0.75
+turn at Msigma 7, 9 and 11).
+``|G_1|`` grows with the frequency, so ``phi`` converges faster at higher
 ``F``. At Msigma 7 with ``TRIM_AMP`` 0.5, ``REF_FREQ`` = 0x3400_0000
 (0.203 of a turn a sample, a step of 0.75 turn) is the recommended value.
 With it, the ``mk_nlms.nlms`` run of ``make test`` brings a timing-model plant

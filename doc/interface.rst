@@ -124,8 +124,8 @@ of a lane vector occupies bits ``k*W +: W``.
 3.1 Latency
 -----------
 
-The block whose lane with delay 0 is sampled at ``s_adc_*`` in cycle ``t``
-is offered on ``m_axis_*`` in cycle ``t + 107`` when the output FIFO is empty.
+The aligned block of cycle ``t`` (Datapath and Unit Contract, section 4.1) is
+offered on ``m_axis_*`` in cycle ``t + 107`` when the output FIFO is empty.
 The latency is the same for every mode, model, form and iteration count, and
 ``LATENCY`` reads 107.
 

@@ -828,10 +828,9 @@ task automatic test_target2_convergence();
     apb_write(REG_ZETA, 32'h432);
     apb_write(REG_MU, 32'h1_0000);
     setup_reference(7);
-    // Sample periods count from the cycle the reference takes effect, two
-    // cycles after the access phase. The freeze lands so that the state after
-    // sample 20,000 is what is read.
-    start_at = env.cycle + 1;
+    // Sample periods count from cycle 0 after reset. The freeze lands so that
+    // the state after sample 20,000 is what is read.
+    start_at = env.reset_end;
     env.apb.post(1, REG_CTRL, ctrl_word(MODE_FREEZE), 4'hF, start_at + 20000 / 16 - 2);
     wait_cycle(start_at + 20000 / 16 + 40);
     live_error(ma, mb, mp);

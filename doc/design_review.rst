@@ -330,7 +330,7 @@ them.
      - The ingest latency did not allow for the lane alignment delay, so a
        delayed lane could miss its block.
      - low
-     - The latency is counted from the latest lane.
+     - The latency is counted from the aligned block.
      - ``top.lane_delay`` (lanes arriving 0 to 3 clocks early, aligned by
        ``LANE_DELAY``), ``mk_ingest``
    * - R25

@@ -134,7 +134,7 @@ The latency is the same for every mode, model, form and iteration count, and
 
 The calibration sequencer runs ``LEAD`` clocks ahead of the ADC input.
 ``cal_inject[k]`` high in cycle ``c`` marks the sample of sub-ADC ``k`` in the
-block whose latest lane reaches ``s_adc_data`` in cycle ``c + LEAD``. That
+aligned block of cycle ``c + LEAD`` (Datapath and Unit Contract, section 4.1). That
 sample is zeroed in the signal path and used by the estimator. ``LEAD`` covers
 the switch settling and the ADC pipeline delay, and ``LANE_DELAY`` aligns
 lanes that reach the port early.
@@ -670,8 +670,10 @@ and phi read 0, ``+C`` g of either bank reads 00040000 (1.0), and
 
 Signed fields read sign-extended to 32 bits. The guard registers from
 ``OUTLIER_MULT`` on store and read back all 32 bits, and only the bits listed
-are used. ``GUARD_CTRL`` stores bits 3:0 only. Their function is
-given in the Estimator specification, section 7, which also lists the values
+are used. ``GUARD_CTRL`` stores bits 3:0 only. Bits above the listed fields
+of the other RW registers are not stored and read as zero, except in
+``STAGE``, where they read as the sign of the field. The function of the
+guard registers is given in the Estimator specification, section 7, which also lists the values
 recommended for the robustness case of the requirements.
 
 6.3 Simultaneous requests
@@ -701,7 +703,7 @@ outcome is fixed as follows.
        seen by that read
    * - read right after a write to the same register
      - a read whose setup phase is in the cycle after the access phase of the
-       write returns the written value
+       write returns the written value of its fields
    * - counter cleared while it increments
      - the counter holds that cycle's increment, so no event is lost
    * - counter at its maximum

@@ -39,6 +39,7 @@ class tb_env;
   int ovr_on_next_cal;  // lane whose next calibration sample clips, -1 none
   longint ovr_cal_sample;  // sample index where it was applied
   real outlier_rate;  // share of calibration samples replaced by random codes
+  bit random_codes;  // every lane a random code, over-range clear
   longint outlier_from;  // replacement span [outlier_from, outlier_to), all when negative
   longint outlier_to;
   longint outlier_draws;  // reserved samples drawn for replacement
@@ -89,6 +90,15 @@ class tb_env;
   bit finished;
   longint budget;
 
+  // ---------------------------------------------------------------------------
+  // Reconstructed-flag monitor, on while recon_msigma is not zero
+  // ---------------------------------------------------------------------------
+  int recon_msigma;  // least distance of two flagged samples
+  longint recon_last;  // stream sample of the last flagged lane
+  longint recon_lane_block[LANES];  // block of the last flagged sample of each lane
+  longint recon_sample[$];  // flagged stream samples, in order
+  real recon_error[$];  // |output - ideal| of each, full scale
+
   function new(longint seed, string dir, string test);
     rng             = new(seed);
     plant_rng       = new(seed + 1000);
@@ -114,6 +124,10 @@ class tb_env;
     outlier_draws   = 0;
     outliers        = 0;
     last_commit     = -1000;
+    random_codes    = 0;
+    recon_msigma    = 0;
+    recon_last      = -1000;
+    foreach (recon_lane_block[k]) recon_lane_block[k] = -1000;
     foreach (strobe_cycle[i]) strobe_cycle[i] = -1;
     restart();
   endfunction
@@ -229,6 +243,10 @@ class tb_env;
             path.transient(conv.input_at(real'(n) - path.settle, n), n, amp, w, ph);
       end else v = conv.input_response(n, p);
       conv.quantize(a + (1.0 + g) * v, code, ovr);
+      if (random_codes) begin
+        code = 12'(plant_rng.next());
+        ovr  = 0;
+      end
 
       if (cal && ovr_on_next_cal == k) begin
         cover_hit("over-range on a reserved sample");
@@ -316,6 +334,7 @@ class tb_env;
         cover_hit("beat accepted at the fixed latency");
       entry = sb.step(cycle, discard_now, tvalid, tready, tdata, tuser, issues);
       if (entry != null) sb.check_beat(entry, tdata, tuser, issues);
+      if (entry != null && recon_msigma != 0) check_recon(entry.block, tdata, tuser);
       flush_issues();
       advance(c);
     end
@@ -533,6 +552,34 @@ class tb_env;
     end
     if (block.valid) rec.ideal_block(cycle, block.ideal);
     sb.ingest(block);
+  endfunction
+
+  // A sub-ADC flagged again within six blocks has its update still in flight
+  function void check_recon(tb_block block, bit [255:0] tdata, bit [39:0] tuser);
+    for (int k = 0; k < LANES; k++) begin
+      longint n = 16 * block.cycle + k;
+      real out = real'($signed(tdata[16*k+:16])) / 32768.0;
+      if (!tuser[TUSER_RECON_LSB+k]) continue;
+      if (n - recon_last < recon_msigma)
+        error($sformatf(
+              "reconstructed flags %0d samples apart at block %0d lane %0d (Msigma %0d)",
+              n - recon_last,
+              block.cycle,
+              k,
+              recon_msigma
+              ));
+      if (block.cycle - recon_lane_block[k] < 7)
+        error($sformatf(
+              "lane %0d flagged again %0d blocks after block %0d",
+              k,
+              block.cycle - recon_lane_block[k],
+              recon_lane_block[k]
+              ));
+      recon_last = n;
+      recon_lane_block[k] = block.cycle;
+      recon_sample.push_back(n);
+      recon_error.push_back(magnitude(out - block.ideal[k]));
+    end
   endfunction
 
   function void advance(longint c);

@@ -207,6 +207,8 @@ task automatic run_test();
     "apb_read_timing":     test_apb_read_timing();
     "ref_band":            test_ref_band();
     "reg_limits":          test_reg_limits();
+    "lead_decrease_data":  test_lead_decrease_data();
+    "lead_decrease_busy":  test_lead_decrease_busy();
     default: begin
       if (estimator_test(test_name)) run_estimator_test(test_name);
       else begin
@@ -877,3 +879,4 @@ endtask
 `include "tb_tests_branches.svh"
 `include "tb_tests_soak.svh"
 `include "tb_tests_regs.svh"
+`include "tb_tests_lead.svh"

@@ -80,7 +80,11 @@ them.
        strobe checked for a spacing of at least 7 samples), ``model``
        (``test_msigma_change_spacing_every_residue``), ``mk_calsched_prove``
        (``p_spacing``). The top-level run covers two of the four pairs at
-       every residue (known issue).
+       every residue (known issue). A lead decrease after a lane-15 instant
+       is covered by ``top.lead_decrease_data`` and
+       ``top.lead_decrease_data_m7`` (reconstructed flags never closer than
+       the Msigma, rebuilt reserved samples near the drain as accurate as
+       elsewhere) and ``model`` (``test_lead_change.py``).
    * - R2
      - A watchdog rollback was overwritten by updates already in the
        estimator loop, so every restored entry held the diverged value plus
@@ -176,7 +180,9 @@ them.
        started an update in the six cycles before its busy test) in every
        ``mk_nlms`` and top-level run, and ``a_no_skip_at_msigma_7`` of
        ``dv/sva/mk_top_sva.sv`` (no busy skip while ``MSIGMA`` reads 7 and
-       has read 7 in the 83 cycles before) in every top-level run
+       has read 7 in the 83 cycles before) in every top-level run,
+       ``top.lead_decrease_busy`` (``LEAD`` 0 to 40 to 3 at Msigma 7, no
+       sub-ADC flagged again within six blocks, ``CNT_BUSY_SKIP`` zero)
    * - R9
      - The stage budget assumed one operation per pipeline stage, which gives
        130 to 178 clocks in total against 120.

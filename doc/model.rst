@@ -169,6 +169,19 @@ The unit-level properties below are checked on the model itself.
      - ``test_tready_hold_of_63_and_64_cycles``
    * - Injected samples reserved exactly once across lead changes and drains
      - ``test_reserved_lanes_follow_injection_with_lead``
+   * - A lead decrease holds the sequence in the first ``L_old - L_new``
+       cycles of its drain, against a reference that leaves the held cycles
+       out: port samples a whole number of Msigma apart and no lane back
+       within six blocks after 5 to 0 at Msigma 9, 3 to 0 at Msigma 7 and 40
+       to 3 at Msigma 7, nothing held by an increase or a change from lead 0
+       or by a second drain that is not a decrease, and an Msigma in force in
+       a held cycle taking effect at the first cycle not held
+     - ``test_lead_change.py``
+   * - Reconstructed flags a whole number of Msigma apart across 5 to 0 at
+       Msigma 9, and no busy skip across 0 to 40 to 3 at Msigma 7 with
+       random codes, through the whole model
+     - ``test_case_a_reconstructed_flags_at_top_level``,
+       ``test_case_b_no_busy_skip_at_top_level``
    * - Commit start, flip, holdoff and ``STATUS`` timing
      - ``test_commit_timing_and_status``
    * - Model change against the model of the last commit started

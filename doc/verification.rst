@@ -465,6 +465,20 @@ checks. Each is also compared with the bit-accurate model.
        enabled bits it returns, a bank flip within 700 clocks of every commit
        request,
        ``CNT_OVERFLOW`` equal to the scoreboard's count
+   * - ``lead_decrease_data``, ``lead_decrease_data_m7``
+     - freeze (``CTRL`` 0x169), zero bank from reset, ``TRIM_AMP`` 0, ten
+       tones at 0.95 of full scale, Msigma 9 with ``LEAD`` 5 then 0 (Msigma 7
+       with 3 then 0), the decrease in force in a cycle ``c`` where sample
+       ``16*c-1`` is an instant
+     - no two reconstructed flags closer than the Msigma, no lane flagged
+       again within six blocks, worst rebuilt reserved sample within eight
+       blocks of the drain at most 1.5 times the worst of the same run
+       elsewhere
+   * - ``lead_decrease_busy``
+     - auto, Msigma 7, ``TRIM_AMP`` 0, random codes on every lane, ``LEAD``
+       0 to 40, then 3 five cycles later
+     - flag spacing and same-lane distance as above, ``CNT_BUSY_SKIP`` zero,
+       ``CNT_UPDATE`` at least 500
 
 The output FIFO reference takes a block's beat into the FIFO at the end of
 cycle ``t + 106`` and offers it from cycle ``t + 107``. This is the reading
@@ -538,7 +552,7 @@ below.
    * - Finding
      - Covered by
    * - R1, Msigma change restarting the sequence
-     - ``msigma_sweep``
+     - ``msigma_sweep``, ``lead_decrease_data``
    * - R4, invalid blocks and stale data in windows
      - ``reset_traffic``, ``valid_gap``
    * - R5, skid FIFO never draining
@@ -548,7 +562,7 @@ below.
    * - R7, calibration path delay
      - ``path_trim``
    * - R8, dropped estimator samples
-     - ``target2_convergence``
+     - ``target2_convergence``, ``lead_decrease_busy``
    * - R9, latency budget
      - ``target4_latency``
    * - R2, rollback overwritten by updates in flight
@@ -581,6 +595,8 @@ not reached.
      - ``lane15_lane0``, ``msigma_sweep``
    * - Msigma change from M, block residue r
      - ``msigma_sweep``, ``mode_change``
+   * - sequence held by a lead decrease
+     - ``msigma_sweep``, ``lead_decrease_data``, ``lead_decrease_busy``
    * - overflow, FIFO full with no acceptance
      - ``backpressure``
    * - discard with a backlog, running

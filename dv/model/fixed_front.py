@@ -31,6 +31,7 @@ class CalSched:
         self.lead = 0
         self.lead_next = 0
         self.drain_end = None
+        self.hold_end = 0
         self.cleared_before = 0
         self.line = {}
 
@@ -42,21 +43,29 @@ class CalSched:
         if self.drain_end is None and cfg["lead"] != self.lead:
             self.lead_next = cfg["lead"]
             self.drain_end = cycle + self.lead
+            self.hold_end = cycle + max(self.lead - self.lead_next, 0)
             if self.lead == 0:
                 self.finish_drain(cycle)
         draining = self.drain_end is not None
 
-        # Msigma change moves the pending instant
-        msigma = cfg["msigma"]
-        if self.msigma is not None and msigma != self.msigma:
-            self.pending = max(16 * cycle, self.last + msigma)
-        self.msigma = msigma
-
+        # A decrease holds the sequence for its first L_old - L_new cycles.
+        # Moving both indices one block later keeps the Msigma rule exactly
+        # as it reads on the cycles the sequence runs on.
         instants = []
-        while self.pending < 16 * (cycle + 1):
-            instants.append(self.pending - 16 * cycle)
-            self.last = self.pending
-            self.pending += msigma
+        if cycle < self.hold_end:
+            self.pending += 16
+            self.last += 16
+        else:
+            # Msigma change moves the pending instant
+            msigma = cfg["msigma"]
+            if self.msigma is not None and msigma != self.msigma:
+                self.pending = max(16 * cycle, self.last + msigma)
+            self.msigma = msigma
+
+            while self.pending < 16 * (cycle + 1):
+                instants.append(self.pending - 16 * cycle)
+                self.last = self.pending
+                self.pending += msigma
 
         strobe = cfg["mode"] != MODE_OFF and not draining
         lanes = instants if strobe else []

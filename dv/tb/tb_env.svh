@@ -70,6 +70,7 @@ class tb_env;
   int lead_force;
   int lead_pending;
   longint drain_until;  // block cycles, exclusive
+  longint hold_until;  // sequence held before this cycle by a lead decrease
   longint line_clear;  // first inject cycle whose entries survive
   longint last_strobe;  // sample index of the last observed strobe
   bit check_inject;
@@ -176,6 +177,7 @@ class tb_env;
     lead_force       = 0;
     lead_pending     = -1;
     drain_until      = 0;
+    hold_until       = 0;
     line_clear       = 0;
     last_strobe      = -1000;
     discard_next     = 0;
@@ -418,6 +420,15 @@ class tb_env;
     int msigma = int'(shadow.get_inject(REG_MSIGMA) & 32'h3F);
     bit off = shadow.get_inject(REG_CTRL) [1:0] == MODE_OFF;
     bit draining = c < drain_until;
+
+    // A held cycle moves both indices one block on and leaves the Msigma of
+    // the last cycle the sequence ran on for comparison
+    if (c < hold_until) begin
+      cover_hit("sequence held by a lead decrease");
+      seq_next = seq_next + 16;
+      seq_last = seq_last + 16;
+      return mask;
+    end
     if (c > 0 && msigma != seq_msigma) begin
       cover_hit($sformatf("Msigma change from %0d, block residue %0d", seq_msigma, c % seq_msigma));
       seq_next = 16 * c;
@@ -435,6 +446,7 @@ class tb_env;
   // A lead change drains for the old lead's number of cycles, reading the
   // line with the old lead, then clears the line and reads with the new lead.
   // A LEAD that differs from the lead just taken starts the next drain at once.
+  // A decrease holds the sequence for its first L_old - L_new cycles.
   function void update_lead(longint c);
     int lead_reg = int'(shadow.get_inject(REG_LEAD) & 32'h3F);
     if (lead_pending >= 0 && c == drain_until) begin
@@ -449,6 +461,7 @@ class tb_env;
       end else begin
         lead_pending = lead_reg;
         drain_until  = c + lead_force;
+        hold_until   = c + (lead_force > lead_reg ? lead_force - lead_reg : 0);
       end
     end
   endfunction

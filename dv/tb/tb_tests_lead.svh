@@ -84,8 +84,9 @@ task automatic test_lead_decrease_data();
   if (near_count < 8 || far_count < 400)
     env.error($sformatf("%0d near and %0d far reserved samples, too few", near_count, far_count));
   if (near_worst > bound)
-    env.error($sformatf("rebuilt reserved sample near the drain off by %.4f FS, bound %.4f FS",
-                        near_worst, bound));
+    env.error(
+        $sformatf(
+        "rebuilt reserved sample near the drain off by %.4f FS, bound %.4f FS", near_worst, bound));
   finish();
 endtask
 

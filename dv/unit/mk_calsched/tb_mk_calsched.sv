@@ -82,6 +82,8 @@ module tb_mk_calsched;
   int            lead_new;
   bit            draining;
   longint        drain_end;
+  longint        hold_end;
+  longint        holds;
   longint        clear_point;
   longint        last_strobe;
   int            min_spacing;
@@ -159,6 +161,7 @@ module tb_mk_calsched;
     lead_new     = 0;
     draining     = 1'b0;
     drain_end    = 0;
+    hold_end     = 0;
     clear_point  = 0;
     last_strobe  = -1000;
     error_prev   = 1'b0;
@@ -189,6 +192,7 @@ module tb_mk_calsched;
       int hits[$];
       bit suppress;
       bit drain_ended;
+      int lead_seen;
       entry_t now;
       entry_t expect_entry;
       longint source;
@@ -197,21 +201,7 @@ module tb_mk_calsched;
       base = 16 * cycle;
       m = int'(force_msigma);
 
-      // Sequence
-      if (cycle > 0 && m != msigma_prev) begin
-        changes_seen[change_key(lead_force, msigma_prev, m, int'(next_instant-base))] = 1;
-        restarts++;
-        next_instant = (last_instant < 0) ? base : last_instant + longint'(m);
-        if (next_instant < base) next_instant = base;
-      end
-      msigma_prev = m;
-      while (next_instant < base + 16) begin
-        hits.push_back(int'(next_instant - base));
-        last_instant = next_instant;
-        next_instant += m;
-      end
-      if (last_instant >= 0 && base + 16 - last_instant > longest_wait)
-        longest_wait = base + 16 - last_instant;
+      lead_seen = lead_force;
 
       // Lead change. The drain ends by taking the lead written when it began,
       // and LEAD is sampled again in that cycle.
@@ -231,10 +221,32 @@ module tb_mk_calsched;
           draining  = 1'b1;
           lead_new  = int'(force_lead);
           drain_end = cycle + longint'(lead_force);
+          if (lead_new < lead_force) hold_end = cycle + longint'(lead_force - lead_new);
           drains++;
           if (drain_ended) second_drains++;
         end
       end
+      // Sequence. A held cycle moves both indices one block on and keeps the
+      // Msigma of the last cycle the sequence ran on.
+      if (cycle < hold_end) begin
+        next_instant += 16;
+        if (last_instant >= 0) last_instant += 16;
+        holds++;
+      end else if (cycle > 0 && m != msigma_prev) begin
+        changes_seen[change_key(lead_seen, msigma_prev, m, int'(next_instant-base))] = 1;
+        restarts++;
+        next_instant = (last_instant < 0) ? base : last_instant + longint'(m);
+        if (next_instant < base) next_instant = base;
+      end
+      if (cycle >= hold_end) msigma_prev = m;
+      while (cycle >= hold_end && next_instant < base + 16) begin
+        hits.push_back(int'(next_instant - base));
+        last_instant = next_instant;
+        next_instant += m;
+      end
+      if (last_instant >= 0 && base + 16 - last_instant > longest_wait)
+        longest_wait = base + 16 - last_instant;
+
       suppress = draining || (force_mode == 2'd3);
       if (draining) drain_instants += hits.size();
       else if (force_mode == 2'd3) off_instants += hits.size();
@@ -373,6 +385,7 @@ module tb_mk_calsched;
       end
     end
     if (second_drains == 0) fail("no drain started as another ended");
+    if (holds == 0) fail("no lead decrease held the sequence");
     if (jumps == 0) fail("no lead change from lead 0");
     if (off_instants == 0) fail("no instant suppressed by the off mode");
     if (drain_instants == 0) fail("no instant suppressed by a drain");
@@ -423,6 +436,7 @@ module tb_mk_calsched;
     strobes        = 0;
     reserved_seen  = 0;
     drains         = 0;
+    holds          = 0;
 
     // Inputs away from the reset values, so cycle 0 runs on the reset values
     // and cycle 1 on these
@@ -542,6 +556,7 @@ module tb_mk_calsched;
              strobes, reserved_seen, restarts);
     $display("drains %0d (%0d started as one ended), jumps from lead 0 %0d, min spacing %0d",
              drains, second_drains, jumps, min_spacing);
+    $display("cycles held by lead decreases %0d", holds);
     $display("entries read at lead 0, 1, 2+: %0d %0d %0d, suppressed off %0d, by drain %0d",
              reads_by_lead[0], reads_by_lead[1], reads_by_lead[2], off_instants, drain_instants);
     $display("reference error: %0d rises, %0d falls, slots at lead 0, 1-62, 63: %0d %0d %0d",

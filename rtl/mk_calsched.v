@@ -190,14 +190,78 @@ module mk_calsched (
   end
 
   // ---------------------------------------------------------------------------
+  // Lead change and suppression
+  // ---------------------------------------------------------------------------
+  // drain_reg counts down to the clear cycle, which has drain_reg == 1 and
+  // takes the lead held in pending_reg. LEAD is sampled again in that cycle,
+  // so a write made during the drain starts the next change there. A change
+  // from lead 0 clears at once. fill_reg counts the cycles since the last
+  // clear, and an entry read with lead L is valid only when L <= fill.
+  //
+  // A decrease by D holds the sequence in the first D cycles of its drain, so
+  // at the port the instants after the drain keep the spacing of those
+  // before it. hold_reg counts the held cycles left after the first.
+  reg  [ LEAD_W-1:0] lead_reg;
+  reg  [ LEAD_W-1:0] pending_reg;
+  reg  [DRAIN_W-1:0] drain_reg;
+  reg  [ LEAD_W-1:0] fill_reg;
+  reg                draining_reg;
+  reg  [ LEAD_W-1:0] hold_reg;
+
+  wire               drain_end = drain_reg == 1;
+  wire               drain_busy = drain_reg > 1;
+  wire [ LEAD_W-1:0] lead_base = drain_end ? pending_reg : lead_reg;
+  wire               lead_change = !drain_busy && (cfg_lead != lead_base);
+  wire               drain_start = lead_change && (lead_base != {LEAD_W{1'b0}});
+  wire               lead_jump = lead_change && !drain_start;
+  wire               line_clear = drain_end || lead_jump;
+  wire               suppress = drain_start || drain_busy || (cfg_mode == MODE_OFF);
+  wire [ LEAD_W-1:0] lead_now = lead_jump ? cfg_lead : lead_base;
+  wire [ LEAD_W-1:0] fill_now = line_clear ? {LEAD_W{1'b0}} : fill_reg;
+  wire               lead_fall = !drain_busy && (cfg_lead < lead_base);
+  wire [ LEAD_W-1:0] hold_rest = lead_base - cfg_lead - 1'b1;
+  wire               hold_busy = hold_reg != {LEAD_W{1'b0}};
+  wire               sequence_hold = lead_fall || hold_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lead_reg     <= LEAD_RESET[LEAD_W-1:0];
+      pending_reg  <= {LEAD_W{1'b0}};
+      drain_reg    <= {DRAIN_W{1'b0}};
+      fill_reg     <= {{(LEAD_W - 1) {1'b0}}, 1'b1};
+      draining_reg <= 1'b0;
+      hold_reg     <= {LEAD_W{1'b0}};
+    end else begin
+      lead_reg     <= lead_now;
+      draining_reg <= drain_start || drain_busy;
+      if (drain_start) begin
+        pending_reg <= cfg_lead;
+        drain_reg   <= {{(DRAIN_W - LEAD_W) {1'b0}}, lead_base};
+      end else if (drain_reg != {DRAIN_W{1'b0}}) begin
+        drain_reg <= drain_reg - 1'b1;
+      end
+      if (fill_now != MAX_LEAD[LEAD_W-1:0]) begin
+        fill_reg <= fill_now + 1'b1;
+      end else begin
+        fill_reg <= fill_now;
+      end
+      if (lead_fall) begin
+        hold_reg <= hold_rest;
+      end else if (hold_busy) begin
+        hold_reg <= hold_reg - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Reserved-instant sequence
   // ---------------------------------------------------------------------------
   // dist_reg is the offset of the pending instant from the first sample of
   // the next block, since_reg the distance from there back to the last
-  // instant, and msigma_reg the Msigma of the cycle in progress. Instants
-  // are never more than 63 samples apart, so a block without one starts at
-  // most 47 samples after the last instant and since_reg stays below 64
-  // with no clamp.
+  // instant, and msigma_reg the Msigma of the last cycle the sequence ran on.
+  // A held cycle leaves all three as they are. Instants are never more than
+  // 63 samples apart, so a block without one starts at most 47 samples after
+  // the last instant and since_reg stays below 64 with no clamp.
   reg [MSIGMA_W-1:0] msigma_reg;
   reg [DIST_W-1:0] dist_reg;
   reg [SINCE_W-1:0] since_reg;
@@ -246,62 +310,13 @@ module mk_calsched (
       msigma_reg <= MSIGMA_RESET[MSIGMA_W-1:0];
       dist_reg   <= DIST_START[DIST_W-1:0];
       since_reg  <= SINCE_START[SINCE_W-1:0];
-    end else begin
+    end else if (!sequence_hold) begin
       msigma_reg <= cfg_msigma;
       dist_reg   <= dist_after;
       if (hit0) begin
         since_reg <= since_gap;
       end else begin
         since_reg <= since_grow;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Lead change and suppression
-  // ---------------------------------------------------------------------------
-  // drain_reg counts down to the clear cycle, which has drain_reg == 1 and
-  // takes the lead held in pending_reg. LEAD is sampled again in that cycle,
-  // so a write made during the drain starts the next change there. A change
-  // from lead 0 clears at once. fill_reg counts the cycles since the last
-  // clear, and an entry read with lead L is valid only when L <= fill.
-  reg  [ LEAD_W-1:0] lead_reg;
-  reg  [ LEAD_W-1:0] pending_reg;
-  reg  [DRAIN_W-1:0] drain_reg;
-  reg  [ LEAD_W-1:0] fill_reg;
-  reg                draining_reg;
-
-  wire               drain_end = drain_reg == 1;
-  wire               drain_busy = drain_reg > 1;
-  wire [ LEAD_W-1:0] lead_base = drain_end ? pending_reg : lead_reg;
-  wire               lead_change = !drain_busy && (cfg_lead != lead_base);
-  wire               drain_start = lead_change && (lead_base != {LEAD_W{1'b0}});
-  wire               lead_jump = lead_change && !drain_start;
-  wire               line_clear = drain_end || lead_jump;
-  wire               suppress = drain_start || drain_busy || (cfg_mode == MODE_OFF);
-  wire [ LEAD_W-1:0] lead_now = lead_jump ? cfg_lead : lead_base;
-  wire [ LEAD_W-1:0] fill_now = line_clear ? {LEAD_W{1'b0}} : fill_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lead_reg     <= LEAD_RESET[LEAD_W-1:0];
-      pending_reg  <= {LEAD_W{1'b0}};
-      drain_reg    <= {DRAIN_W{1'b0}};
-      fill_reg     <= {{(LEAD_W - 1) {1'b0}}, 1'b1};
-      draining_reg <= 1'b0;
-    end else begin
-      lead_reg     <= lead_now;
-      draining_reg <= drain_start || drain_busy;
-      if (drain_start) begin
-        pending_reg <= cfg_lead;
-        drain_reg   <= {{(DRAIN_W - LEAD_W) {1'b0}}, lead_base};
-      end else if (drain_reg != {DRAIN_W{1'b0}}) begin
-        drain_reg <= drain_reg - 1'b1;
-      end
-      if (fill_now != MAX_LEAD[LEAD_W-1:0]) begin
-        fill_reg <= fill_now + 1'b1;
-      end else begin
-        fill_reg <= fill_now;
       end
     end
   end

@@ -206,6 +206,34 @@ module mk_calsched_props (
     end
   end
 
+  // Sequence hold. A decrease by D holds cycles c to c+D-1 of its drain.
+  // held_left_reg counts the held cycles after the current one, and
+  // msigma_run_reg is the Msigma of the last cycle the sequence ran on.
+  logic [5:0] held_left_reg;
+  logic [5:0] msigma_run_reg;
+  logic [5:0] dist_past_reg;
+  logic [6:0] since_past_reg;
+  logic [5:0] msigma_past_reg;
+
+  wire lead_fall = drain_start && lead_force_reg < lead_base;
+  wire held = lead_fall || held_left_reg != 6'd0;
+  wire  [5:0] held_left_next = lead_fall ? lead_base - lead_force_reg - 6'd1 :
+      (held_left_reg != 6'd0) ? held_left_reg - 6'd1 : 6'd0;
+  wire [5:0] msigma_run = held ? msigma_run_reg : msigma_force_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_left_reg  <= 6'd0;
+      msigma_run_reg <= 6'd7;
+    end else begin
+      held_left_reg  <= held_left_next;
+      msigma_run_reg <= msigma_run;
+    end
+    dist_past_reg   <= u_dut.dist_reg;
+    since_past_reg  <= u_dut.since_reg;
+    msigma_past_reg <= u_dut.msigma_reg;
+  end
+
   // Slot lanes of this cycle, and the slot phases as pushed. The phase
   // arithmetic is checked in simulation; here only its transport is proved.
   logic [ 3:0] lane_of [MAX_RESERVED];
@@ -293,6 +321,11 @@ module mk_calsched_props (
       p_suppressed : assert (!suppress || cal_inject == '0);
       p_draining : assert (lead_draining == (drain_start || drain_busy));
 
+      // A held cycle leaves the sequence where it was
+      p_held_still :
+      assert (!held || (u_dut.dist_reg == dist_past_reg && u_dut.since_reg == since_past_reg &&
+                        u_dut.msigma_reg == msigma_past_reg));
+
       // Ingest side: the slots follow the mask in ascending lane order
       p_slots_follow : assert (sched_slot_valid == slot_pattern(sched_res_mask));
 
@@ -312,6 +345,7 @@ module mk_calsched_props (
       c_three : cover (count_ones(cal_inject) == 5'd3);
       c_arrive : cover (arrive_later && track_lead_reg > 6'd2 && lead_draining);
       c_restart : cover (drain_end && drain_start);
+      c_held : cover (held && held_left_reg == 6'd2);
     end
   end
 
@@ -391,13 +425,15 @@ module mk_calsched_props (
       h_lead : assert (u_dut.lead_reg == lead_now);
       h_drain : assert (u_dut.drain_reg == (drain_next ? 7'(remain_next) + 7'd1 : 7'd0));
       h_pending : assert (!drain_next || u_dut.pending_reg == pending_next);
-      h_msigma :
-      assert (u_dut.msigma_reg == msigma_force_reg && msigma_force_reg[0] &&
-                         msigma_force_reg >= 6'd7);
+      h_msigma : assert (u_dut.msigma_reg == msigma_run && msigma_run[0] && msigma_run >= 6'd7);
+      h_hold : assert (u_dut.hold_reg == held_left_next);
+      h_hold_drain :
+      assert (held_left_next == 6'd0 ||
+                         (drain_next && 7'(remain_next) == 7'(held_left_next) + 7'(pending_next)));
       h_since : assert (u_dut.since_reg != 7'd0);
       h_since_bound : assert (u_dut.since_reg <= 7'd63);
       h_dist : assert (u_dut.dist_reg < u_dut.msigma_reg);
-      h_spread : assert (8'(u_dut.since_reg) + 8'(u_dut.dist_reg) >= 8'(u_dut.msigma_reg));
+      h_spread : assert (8'(u_dut.since_reg) + 8'(u_dut.dist_reg) == 8'(u_dut.msigma_reg));
       h_gap : assert (gap_next >= 8'(u_dut.since_reg));
       h_formed :
       assert (u_dut.entry_reg[E_VALID_LSB+:MAX_RESERVED] == slot_pattern(

@@ -11,7 +11,10 @@ module mk_calsched_sva_extra (
     input logic [15:0] sched_res_mask,
     input logic [ 2:0] sched_slot_valid,
     input logic [11:0] sched_slot_lane,
-    input logic        lead_draining
+    input logic        lead_draining,
+    input logic [ 5:0] msigma_reg,
+    input logic [ 5:0] dist_reg,
+    input logic [ 6:0] since_reg
 );
 
   // ---------------------------------------------------------------------------
@@ -34,6 +37,13 @@ module mk_calsched_sva_extra (
   wire        suppress = drain_start || drain_busy || off_force_reg;
   wire  [5:0] lead_now = lead_jump ? lead_force_reg : lead_base;
 
+  // A decrease by D holds the sequence in cycles c to c+D-1 of its drain.
+  // held_left_reg counts the held cycles after the current one.
+  logic [5:0] held_left_reg;
+
+  wire        lead_fall = drain_start && lead_force_reg < lead_base;
+  wire        held = lead_fall || held_left_reg != 6'd0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lead_force_reg <= 6'd0;
@@ -42,6 +52,7 @@ module mk_calsched_sva_extra (
       pending_reg <= 6'd0;
       drain_reg   <= 1'b0;
       remain_reg  <= 6'd0;
+      held_left_reg <= 6'd0;
     end else begin
       lead_force_reg <= cfg_lead;
       off_force_reg <= cfg_mode == 2'd3;
@@ -55,6 +66,8 @@ module mk_calsched_sva_extra (
       end else if (drain_end) begin
         drain_reg <= 1'b0;
       end
+      if (lead_fall) held_left_reg <= lead_base - lead_force_reg - 6'd1;
+      else if (held_left_reg != 6'd0) held_left_reg <= held_left_reg - 6'd1;
     end
   end
 
@@ -129,6 +142,16 @@ module mk_calsched_sva_extra (
   a_suppressed :
   assert property (@(posedge clk) disable iff (!rst_n) suppress |-> cal_inject == 16'h0000)
   else $error("strobe while suppressed");
+
+  a_held_still :
+  assert property (@(posedge clk) disable iff (!rst_n) held |-> $stable(
+      msigma_reg
+  ) && $stable(
+      dist_reg
+  ) && $stable(
+      since_reg
+  ))
+  else $error("sequence moved in a held cycle");
 
   a_draining :
   assert property (@(posedge clk) disable iff (!rst_n) lead_draining == (drain_start || drain_busy))

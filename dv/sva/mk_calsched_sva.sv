@@ -12,6 +12,7 @@ module mk_calsched_sva (
     input logic [ 2:0] sched_slot_valid,
     input logic [11:0] sched_slot_lane,
     input logic        lead_draining,
+    input logic        sequence_hold,
     input logic        ref_error,
     input logic        sched_ref_error,
     input logic        rd_en,
@@ -31,32 +32,52 @@ module mk_calsched_sva (
   // Spacing across blocks
   // ---------------------------------------------------------------------------
   // last_reg is the distance from the first sample of the block back to the
-  // last strobed instant.
+  // last strobed instant, ingest_last_reg the same at mk_ingest, where the
+  // blocks are those at the port.
   int   last_reg;
   int   last_next;
   logic spacing_ok;
+  int   ingest_last_reg;
+  int   ingest_last_next;
+  logic ingest_spacing_ok;
 
-  always_comb begin
+  function automatic void mask_spacing(input logic [15:0] mask, input int last, output logic ok,
+                                       output int last_next);
     int previous;
-    previous   = -last_reg;
-    spacing_ok = 1'b1;
+    previous = -last;
+    ok = 1'b1;
     for (int lane = 0; lane < 16; lane++) begin
-      if (cal_inject[lane]) begin
-        if (lane - previous < MIN_SPACING) spacing_ok = 1'b0;
+      if (mask[lane]) begin
+        if (lane - previous < MIN_SPACING) ok = 1'b0;
         previous = lane;
       end
     end
     last_next = (16 - previous > FAR) ? FAR : 16 - previous;
+  endfunction
+
+  always_comb begin
+    mask_spacing(cal_inject, last_reg, spacing_ok, last_next);
+    mask_spacing(sched_res_mask, ingest_last_reg, ingest_spacing_ok, ingest_last_next);
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) last_reg <= FAR;
-    else last_reg <= last_next;
+    if (!rst_n) begin
+      last_reg        <= FAR;
+      ingest_last_reg <= FAR;
+    end else begin
+      last_reg        <= last_next;
+      ingest_last_reg <= ingest_last_next;
+    end
   end
 
   a_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) spacing_ok)
   else $error("strobed instants closer than %0d samples", MIN_SPACING);
+
+  // A lead decrease holds the sequence, so the stream keeps the spacing too
+  a_ingest_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) ingest_spacing_ok)
+  else $error("reserved instants at mk_ingest closer than %0d samples", MIN_SPACING);
 
   a_per_block :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(cal_inject) <= MAX_PER_BLOCK)
@@ -81,6 +102,11 @@ module mk_calsched_sva (
   a_drain_no_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) lead_draining |-> cal_inject == 16'h0)
   else $error("strobe while a lead change drains");
+
+  // sequence_hold is formed a cycle ahead, for the cycle it holds
+  a_hold_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) sequence_hold |=> lead_draining)
+  else $error("sequence held outside a drain");
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> cal_inject == 16'h0)

@@ -56,6 +56,7 @@ module tb_mk_calsched;
     int          lane[3];
     logic [31:0] phase[3];
     logic        error;
+    int          msigma;
   } entry_t;
 
   // Register values after reset
@@ -66,7 +67,7 @@ module tb_mk_calsched;
   localparam logic [11:0] REF_AMP_RESET = 12'h400;
   localparam logic [31:0] TRIM_PHASE_RESET = 32'h0;
 
-  entry_t        line           [longint];
+  entry_t        line             [longint];
   longint        cycle;
   logic   [ 5:0] force_msigma;
   logic   [ 5:0] force_lead;
@@ -80,6 +81,7 @@ module tb_mk_calsched;
   logic   [31:0] phase;
   int            lead_force;
   int            lead_new;
+  int            hold_left;
   bit            draining;
   longint        drain_end;
   longint        clear_point;
@@ -89,21 +91,33 @@ module tb_mk_calsched;
   longint        strobes;
   longint        reserved_seen;
   longint        drains;
+  longint        held_cycles;
   longint        second_drains;
   longint        jumps;
   longint        restarts;
-  longint        reads_by_lead  [3];
+  longint        reads_by_lead    [ 3];
   longint        off_instants;
   longint        drain_instants;
   longint        reset_cycles;
   longint        longest_wait;
-  int            changes_seen   [int];
-  longint        edge_cycles    [logic     [31:0]];
-  longint        error_slots    [3];
-  longint        error_in_flight[3];
+  int            changes_seen     [int];
+  longint        edge_cycles      [logic     [31:0]];
+  longint        error_slots      [ 3];
+  longint        error_in_flight  [ 3];
   longint        error_rises;
   longint        error_falls;
   logic          error_prev;
+
+  // Reserved instants at mk_ingest as stream sample indices. In a steady
+  // window the stream keeps one lattice of the window's Msigma, and a lane
+  // returns no sooner than seven blocks.
+  longint        last_port;
+  longint        lane_port        [16];
+  int            min_port_spacing;
+  bit            steady_on;
+  int            steady_msigma;
+  longint        steady_anchor;
+  longint        steady_seen;
 
   // Reference band of the estimator specification, section 10.2, on the
   // signed step: |F| <= 0.4 turn
@@ -157,11 +171,14 @@ module tb_mk_calsched;
     phase        = 32'h0;
     lead_force   = 0;
     lead_new     = 0;
+    hold_left    = 0;
     draining     = 1'b0;
     drain_end    = 0;
     clear_point  = 0;
     last_strobe  = -1000;
     error_prev   = 1'b0;
+    last_port    = -1000;
+    foreach (lane_port[k]) lane_port[k] = -1000;
     force_msigma = MSIGMA_RESET;
     force_lead   = LEAD_RESET;
     force_mode   = MODE_RESET;
@@ -189,6 +206,7 @@ module tb_mk_calsched;
       int hits[$];
       bit suppress;
       bit drain_ended;
+      bit held;
       entry_t now;
       entry_t expect_entry;
       longint source;
@@ -197,24 +215,9 @@ module tb_mk_calsched;
       base = 16 * cycle;
       m = int'(force_msigma);
 
-      // Sequence
-      if (cycle > 0 && m != msigma_prev) begin
-        changes_seen[change_key(lead_force, msigma_prev, m, int'(next_instant-base))] = 1;
-        restarts++;
-        next_instant = (last_instant < 0) ? base : last_instant + longint'(m);
-        if (next_instant < base) next_instant = base;
-      end
-      msigma_prev = m;
-      while (next_instant < base + 16) begin
-        hits.push_back(int'(next_instant - base));
-        last_instant = next_instant;
-        next_instant += m;
-      end
-      if (last_instant >= 0 && base + 16 - last_instant > longest_wait)
-        longest_wait = base + 16 - last_instant;
-
       // Lead change. The drain ends by taking the lead written when it began,
-      // and LEAD is sampled again in that cycle.
+      // and LEAD is sampled again in that cycle. A decrease by D holds the
+      // sequence in the first D cycles of its drain.
       drain_ended = 1'b0;
       if (draining && cycle == drain_end) begin
         draining    = 1'b0;
@@ -231,18 +234,45 @@ module tb_mk_calsched;
           draining  = 1'b1;
           lead_new  = int'(force_lead);
           drain_end = cycle + longint'(lead_force);
+          if (lead_new < lead_force) hold_left = lead_force - lead_new;
           drains++;
           if (drain_ended) second_drains++;
         end
+      end
+      held = hold_left > 0;
+      if (held) hold_left--;
+
+      // Sequence. A held cycle is left out, so every later instant moves one
+      // block on and the Msigma in force is not taken.
+      if (held) begin
+        next_instant += 16;
+        last_instant += 16;
+        held_cycles++;
+      end else begin
+        if (cycle > 0 && m != msigma_prev) begin
+          changes_seen[change_key(lead_force, msigma_prev, m, int'(next_instant-base))] = 1;
+          restarts++;
+          next_instant = (last_instant < 0) ? base : last_instant + longint'(m);
+          if (next_instant < base) next_instant = base;
+        end
+        msigma_prev = m;
+        while (next_instant < base + 16) begin
+          hits.push_back(int'(next_instant - base));
+          last_instant = next_instant;
+          next_instant += m;
+        end
+        if (last_instant >= 0 && base + 16 - last_instant > longest_wait)
+          longest_wait = base + 16 - last_instant;
       end
       suppress = draining || (force_mode == 2'd3);
       if (draining) drain_instants += hits.size();
       else if (force_mode == 2'd3) off_instants += hits.size();
 
       // Entry of this cycle
-      now.mask  = '0;
-      now.count = 0;
-      now.error = band_error(force_freq);
+      now.mask   = '0;
+      now.count  = 0;
+      now.error  = band_error(force_freq);
+      now.msigma = msigma_prev;
       if (edge_cycles.exists(force_freq)) edge_cycles[force_freq]++;
       if (now.error && !error_prev) error_rises++;
       if (!now.error && error_prev) error_falls++;
@@ -294,6 +324,35 @@ module tb_mk_calsched;
       if (sched_res_mask !== expect_entry.mask)
         fail($sformatf(
              "res mask %h, expected %h (lead %0d)", sched_res_mask, expect_entry.mask, lead_force));
+
+      // Stream spacing at mk_ingest, no closer than the Msigma that placed
+      // the later instant
+      for (int l = 0; l < 16; l++) begin
+        if (sched_res_mask[l]) begin
+          longint port;
+          int bound;
+          port  = base + l;
+          bound = (expect_entry.count > 0) ? expect_entry.msigma : 7;
+          if (port - last_port < bound)
+            fail($sformatf("stream instants %0d and %0d closer than %0d", last_port, port, bound));
+          if (port - last_port < min_port_spacing) min_port_spacing = int'(port - last_port);
+          if (steady_on) begin
+            if (port - lane_port[l] < 7 * 16)
+              fail($sformatf("lane %0d back after %0d samples", l, port - lane_port[l]));
+            if (steady_anchor < 0) steady_anchor = port;
+            else if ((port - steady_anchor) % steady_msigma != 0)
+              fail($sformatf(
+                   "stream instant %0d off the lattice of %0d at Msigma %0d",
+                   port,
+                   steady_anchor,
+                   steady_msigma
+                   ));
+            steady_seen++;
+          end
+          last_port    = port;
+          lane_port[l] = port;
+        end
+      end
       for (int s = 0; s < 3; s++) begin
         if (sched_slot_valid[s] !== (s < expect_entry.count)) fail($sformatf("slot %0d valid", s));
         else if (s < expect_entry.count) begin
@@ -357,6 +416,36 @@ module tb_mk_calsched;
     return 1'b1;
   endfunction
 
+  // Lead decrease at a steady Msigma. The first lead is taken from lead 0,
+  // and the second is written after hold_cycles, or when hold_cycles is 0, so
+  // that it is in force from a cycle whose previous block ends on an instant.
+  // The stream at mk_ingest must keep its lattice from the first instant
+  // delivered under the first lead.
+  task automatic lead_decrease(int msigma, int from, int to, int hold_cycles);
+    longint seen_before;
+    cfg_msigma = 6'(msigma);
+    cfg_lead   = 6'd0;
+    step(80);
+    cfg_lead = 6'(from);
+    step(2);
+    steady_msigma = msigma;
+    steady_anchor = -1;
+    steady_seen   = 0;
+    steady_on     = 1'b1;
+    if (hold_cycles > 0) begin
+      step(hold_cycles);
+    end else begin
+      step(from);
+      while (pending_offset(msigma) != msigma - 1) step();
+    end
+    cfg_lead = 6'(to);
+    step(from + 1);
+    seen_before = steady_seen;
+    step(to + 80);
+    steady_on = 1'b0;
+    if (seen_before == 0 || steady_seen == seen_before)
+      fail($sformatf("lead %0d to %0d at Msigma %0d: no instant on both sides", from, to, msigma));
+  endtask
 
   task automatic check_coverage();
     int pairs[4][2] = '{'{7, 9}, '{9, 7}, '{63, 7}, '{7, 7}};
@@ -376,6 +465,7 @@ module tb_mk_calsched;
     if (jumps == 0) fail("no lead change from lead 0");
     if (off_instants == 0) fail("no instant suppressed by the off mode");
     if (drain_instants == 0) fail("no instant suppressed by a drain");
+    if (held_cycles == 0) fail("no cycle held by a lead decrease");
     foreach (reads_by_lead[k]) begin
       if (reads_by_lead[k] == 0) fail($sformatf("no entry read at lead class %0d", k));
     end
@@ -418,20 +508,22 @@ module tb_mk_calsched;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     foreach (band_edges[k]) edge_cycles[band_edges[k]] = 0;
-    errors         = 0;
-    min_spacing    = 1000;
-    strobes        = 0;
-    reserved_seen  = 0;
-    drains         = 0;
+    errors           = 0;
+    min_spacing      = 1000;
+    min_port_spacing = 1000;
+    steady_on        = 1'b0;
+    strobes          = 0;
+    reserved_seen    = 0;
+    drains           = 0;
 
     // Inputs away from the reset values, so cycle 0 runs on the reset values
     // and cycle 1 on these
-    cfg_msigma     = 6'd9;
-    cfg_lead       = 6'd0;
-    cfg_mode       = 2'd3;
-    cfg_ref_freq   = 32'h3400_0000;
-    cfg_ref_amp    = 12'h7FF;
-    cfg_trim_phase = 32'h1234_5678;
+    cfg_msigma       = 6'd9;
+    cfg_lead         = 6'd0;
+    cfg_mode         = 2'd3;
+    cfg_ref_freq     = 32'h3400_0000;
+    cfg_ref_amp      = 12'h7FF;
+    cfg_trim_phase   = 32'h1234_5678;
     step(4);
     rst_n = 1'b1;
     step(2);
@@ -439,6 +531,11 @@ module tb_mk_calsched;
     cfg_ref_freq   = 32'h0980_0000;
     cfg_ref_amp    = 12'h400;
     cfg_trim_phase = 32'h0;
+
+    // Lead decreases, 5 to 0 after an instant on lane 15 and 40 to 3
+    lead_decrease(9, 5, 0, 0);
+    lead_decrease(7, 40, 3, 4);
+    cfg_lead = 6'd0;
 
     // Msigma changes at every residue, lead 0 and 5
     msigma_sweep(7, 9);
@@ -542,6 +639,7 @@ module tb_mk_calsched;
              strobes, reserved_seen, restarts);
     $display("drains %0d (%0d started as one ended), jumps from lead 0 %0d, min spacing %0d",
              drains, second_drains, jumps, min_spacing);
+    $display("held cycles %0d, min spacing at mk_ingest %0d", held_cycles, min_port_spacing);
     $display("entries read at lead 0, 1, 2+: %0d %0d %0d, suppressed off %0d, by drain %0d",
              reads_by_lead[0], reads_by_lead[1], reads_by_lead[2], off_instants, drain_instants);
     $display("reference error: %0d rises, %0d falls, slots at lead 0, 1-62, 63: %0d %0d %0d",

@@ -189,13 +189,19 @@ NCO. ``P(0) = 0`` and ``P(c+1) = (P(c) + 16*F(c)) mod 2^32``, where ``F`` is
 ``P(c) + l*F(c)``. The DAC word of cycle ``c`` is
 ``rnd(REF_AMP * cos_t(idx(P(c))), 17)``.
 
-Sequence. The sequence holds reserved instants as absolute sample indices
-``16*c + l``. The first is sample 0 of cycle 0, and each next instant is the
-previous one plus the Msigma in force. When the Msigma in force for cycle
-``c`` differs from that of cycle ``c-1``, the pending instant is replaced by
-the first sample ``n >= 16*c`` with ``n >= r_last + M_new``, where ``r_last``
-is the last instant of the sequence before cycle ``c``. Writing the current
-value is no change.
+Sequence. The sequence runs on the inject cycles that no lead decrease holds
+(see Lead change), numbered ``k = 0, 1, ...`` from cycle 0, as if the held
+cycles did not exist. It holds reserved instants as indices ``16*k + l`` on
+this count, and instant ``16*k + l`` is lane ``l`` of run cycle ``k``. The
+first is 0, and each next instant is the previous one plus the Msigma in
+force. When the Msigma in force for run cycle ``k`` differs from that of run
+cycle ``k-1``, the pending instant is replaced by the first index
+``n >= 16*k`` with ``n >= r_last + M_new``, where ``r_last`` is the last
+instant before run cycle ``k``. Writing the current value is no change. A
+held cycle has no instant and takes no Msigma, so a value in force in a held
+cycle takes effect at the next run cycle. Until the first lead decrease, run
+cycle ``k`` is inject cycle ``k`` and the indices are sample indices
+``16*c + l``.
 
 Check. The settings in force for cycle ``c`` are checked against the rules of
 the Estimator specification, section 10.2, and ``err(c)`` is 1 when any rule
@@ -205,10 +211,11 @@ values, which is 0.
 
 Suppression. An instant of cycle ``c`` is strobed and reserved only if the
 parameter control mode in force for cycle ``c`` is not off and no lead change
-is draining. Suppressed instants still advance the sequence.
+is draining. Suppressed instants still advance the sequence. Only a held
+cycle stops it.
 
-Strobes. ``cal_inject[l]`` is high in cycle ``c`` exactly when sample
-``16*c + l`` is a strobed instant.
+Strobes. ``cal_inject[l]`` is high in cycle ``c`` exactly when lane ``l`` of
+cycle ``c`` is a strobed instant.
 
 Delay line. Each cycle pushes an entry with the strobe mask, ``err(c)`` and,
 for up to three strobed lanes in ascending order, the lane and its phase
@@ -234,6 +241,20 @@ reaching mk_ingest with ``L_old`` until cycle ``c + L_old - 1``, and in cycle
 entry is read twice. A ``LEAD`` value that differs from ``L_new`` when the
 drain ends starts the next drain in that cycle, with ``L_new`` as its old
 lead.
+
+A decrease (``L_new < L_old``) holds the sequence in the first
+``D = L_old - L_new`` cycles of its drain, cycles ``c`` to ``c + D - 1``. An
+increase or a change from lead 0 holds nothing. Each held cycle moves every
+later instant 16 samples later on the inject timeline, which cancels the
+``16*D`` shift of the shorter lead. With the Msigma unchanged, every instant
+that reaches mk_ingest after the drain is therefore a whole number of Msigma
+after the last one before it. Two reserved samples in the stream at
+mk_ingest are never closer than the Msigma in force, and a lead change of
+either sign brings no sub-ADC back within six blocks. For example, with
+Msigma 9, lead 5 and an instant on sample ``16*c - 1``, a change to lead 0
+in cycle ``c`` holds cycles ``c`` to ``c + 4``, and the next instant is lane 8
+of cycle ``c + 5``. It reaches mk_ingest 9 samples after the instant of
+sample ``16*c - 1``.
 
 4.3 mk_ogcorr
 -------------

@@ -508,7 +508,9 @@ A used slot (section 6) starts an update of its sub-ADC in its loop read
 unless the sub-ADC is busy. Bit ``k`` of the busy vector is set from ``T0+10`` to
 ``T0+15`` by an update started in ``T0+9``. A slot that finds its bit set in
 its own ``T0+9`` is skipped and counted in ``CNT_BUSY_SKIP``. This can happen
-only after an Msigma change brings a sub-ADC back within six blocks.
+only after an Msigma change brings a sub-ADC back within six blocks. A lead
+change brings none back early, because a decrease holds the reserved-instant
+sequence (Interface Specification, section 3.3).
 
 5.3 Manual load
 ---------------

@@ -158,16 +158,26 @@ DAC word.
 3.3 Reserved instants
 ---------------------
 
-The instants form one sequence of absolute sample indices, starting at sample
-0 of cycle 0 and advancing by the Msigma in force. A new Msigma takes effect
-at the next block on the inject timeline. The next instant after a change is
-the first sample of that block or later that lies at least the new Msigma
-after the last instant, so two instants are never closer than 7 samples. An
-instant falls away, without moving the sequence, while calibration is off or
-while a lead change drains. A lead change suppresses injection for the old
+The instants form one sequence, starting at sample 0 of cycle 0 and
+advancing by the Msigma in force. A new Msigma takes effect at the next block
+on the inject timeline. The next instant after a change is the first sample of
+that block or later that lies at least the new Msigma after the last instant.
+An instant falls away, without moving the sequence, while calibration is off
+or while a lead change drains. A lead change suppresses injection for the old
 lead's number of clocks, then clears the delay line and continues with the new
 lead. A ``LEAD`` value written during a drain is taken when the drain ends,
 and starts a second drain if it differs from the lead just taken.
+
+A lead decrease by ``D`` clocks holds the sequence in the first ``D`` clocks
+of its drain. A held clock has no instant and takes no new Msigma, and the
+sequence then goes on from where it stopped, so every later instant is
+injected ``16*D`` samples later. This cancels the shorter lead, and the
+instants marked at the ADC port after the drain keep the spacing of those
+before it. Two instants at the port are never closer than the Msigma in force
+(the new one after a change), so never closer than 7 samples, and a lead
+change of either sign brings no sub-ADC back within six blocks. An increase
+or a change from lead 0 holds nothing. The Datapath and Unit Contract,
+section 4.2, gives the sequence cycle by cycle.
 
 3.4 Reference configuration error
 ---------------------------------
@@ -495,7 +505,9 @@ values in hexadecimal.
      - RO
      - 0000000C
      - 0 active bank, 1 commit pending, 2 estimator busy, 3 acquisition,
-       4 lead draining, 5 model of the active bank, 6 last good copy valid,
+       4 lead draining (1 in the inject cycles whose strobes a lead change
+       suppresses, never for a change from lead 0), 5 model of the active
+       bank, 6 last good copy valid,
        9:7 step backoff, 10 out of band, 11 reference configuration error
        (REF_ERROR)
    * - 0x038

@@ -732,12 +732,23 @@ that the tests measure.
    * - ``est_m63_band`` and its low and high runs
      - largest MSE 2.0e-3, 2.2e-3, 1.7e-3 (fail)
      - 1e-6
+   * - ``lead_decrease_data``, ``lead_decrease_data_m7``
+     - worst rebuilt reserved sample 0.0006 FS near the drain against
+       0.0006 FS far from it at Msigma 9, 0.0005 against 0.0005 FS at
+       Msigma 7, no flags closer than the Msigma
+     - 1.5 times the far figure
+   * - ``lead_decrease_busy``
+     - ``CNT_BUSY_SKIP`` 0 with ``CNT_UPDATE`` 1,343
+     - 0
    * - every top-level test
      - exact match of every beat, strobe, DAC word and APB response
      - exact
 
 The unit testbenches (``dv/unit``) and the model tests all passed in the same
-run. Code coverage is reported in the Merak-TIADC Code Coverage document.
+run. The ``lead_decrease`` rows come from
+``make test T='top.lead_decrease_*'`` on the sequencer with the lead
+decrease hold. Code coverage is reported in the Merak-TIADC Code Coverage
+document.
 
 The target 3 rows come from ``make test T='top.target3_robustness*'`` with
 the replacements limited to the measurement window and the flag checks of

@@ -223,7 +223,7 @@ Delay line. Each cycle pushes an entry with the strobe mask, ``err(c)`` and,
 for up to three strobed lanes in ascending order, the lane and its phase
 ``P(c) + l*F(c) + TRIM_PHASE(c)``. The entry of cycle ``c`` reaches mk_ingest
 in cycle ``c + L``, where ``L`` is the lead in force, so it belongs to the
-block whose latest lane is at the port in cycle ``c + L``, and
+aligned block of cycle ``c + L`` (section 4.1), and
 ``sched_ref_error`` in that cycle is ``err(c)``. A change of the error
 therefore reaches the slots exactly with the first block injected under the
 new settings, and entries already in the line keep the error of their own

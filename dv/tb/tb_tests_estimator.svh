@@ -42,7 +42,9 @@ endtask
 // -----------------------------------------------------------------------------
 // Target-2 measurement with the estimator form, model, Msigma and reference
 // frequency taken from plusargs. The live state is read after `samples`
-// sample periods of the reference in force, as in target2_convergence.
+// sample periods of the reference in force, as in target2_convergence, or of
+// cycle 0 after reset with +from_reset. +lead, +cm_remove and +noise_lsb set
+// the lead, mean removal and thermal noise of the requirement's probe.
 task automatic test_est_convergence();
   real ma, mb, mp, sum_a, sum_b, sum_p;
   longint start_at;
@@ -53,6 +55,9 @@ task automatic test_est_convergence();
   int lms = 0;
   int mu = 32'h1_0000;
   int samples = 20000;
+  int lead = 0;
+  int cm_remove = 0;
+  bit from_reset = $test$plusargs("from_reset");
   bit [31:0] freq;
   void'($value$plusargs("seeds=%d", seeds));
   void'($value$plusargs("first_seed=%d", first_seed));
@@ -61,11 +66,17 @@ task automatic test_est_convergence();
   void'($value$plusargs("lms=%d", lms));
   void'($value$plusargs("mu=%h", mu));
   void'($value$plusargs("samples=%d", samples));
+  void'($value$plusargs("lead=%d", lead));
+  void'($value$plusargs("cm_remove=%d", cm_remove));
   freq = ref_freq_for(msigma);
   void'($value$plusargs("ref_freq=%h", freq));
   env.budget = longint'(seeds) * (samples / 16 + 300) + 2000;
+  env.path.lead = lead;
+  if ($test$plusargs("noise_lsb")) plant_noise("convergence");
   $display("convergence: Msigma %0d, REF_FREQ %h, model %0d, %s, MU %h, %0d seeds from %0d",
            msigma, freq, model, lms ? "LMS" : "NLMS", mu, seeds, first_seed);
+  $display("convergence: LEAD %0d, mean removal %0d, %0d sample periods from %s", lead, cm_remove,
+           samples, from_reset ? "cycle 0 after reset" : "the reference write");
   sum_a = 0.0;
   sum_b = 0.0;
   sum_p = 0.0;
@@ -78,11 +89,12 @@ task automatic test_est_convergence();
     wait_cycle(env.reset_end);
     apb_write(REG_ZETA, 32'h432);
     apb_write(REG_MU, mu);
-    apb_write(REG_CTRL, ctrl_word(MODE_AUTO, 1'(model), 1, 6, 1'(lms)));
+    apb_write(REG_CTRL, ctrl_word(MODE_AUTO, 1'(model), 1, 6, 1'(lms), 1'(cm_remove)));
+    if (lead != 0) apb_write(REG_LEAD, lead);
     setup_reference_at(msigma, freq);
-    start_at = env.cycle + 1;
-    env.apb.post(1, REG_CTRL, ctrl_word(MODE_FREEZE, 1'(model), 1, 6, 1'(lms)), 4'hF,
-                 start_at + samples / 16 - 2);
+    start_at = from_reset ? env.reset_end : env.cycle + 1;
+    env.apb.post(1, REG_CTRL, ctrl_word(MODE_FREEZE, 1'(model), 1, 6, 1'(lms), 1'(cm_remove)),
+                 4'hF, start_at + samples / 16 - 2);
     wait_cycle(start_at + samples / 16 + 40);
     live_error(ma, mb, mp);
     $display("seed %0d: mean-square error alpha %.3e beta %.3e phi %.3e", s, ma, mb, mp);

@@ -72,7 +72,6 @@ task automatic test_est_convergence();
   void'($value$plusargs("ref_freq=%h", freq));
   env.budget = longint'(seeds) * (samples / 16 + 300) + 2000;
   env.path.lead = lead;
-  if ($test$plusargs("noise_lsb")) plant_noise("convergence");
   $display("convergence: Msigma %0d, REF_FREQ %h, model %0d, %s, MU %h, %0d seeds from %0d",
            msigma, freq, model, lms ? "LMS" : "NLMS", mu, seeds, first_seed);
   $display("convergence: LEAD %0d, mean removal %0d, %0d sample periods from %s", lead, cm_remove,
@@ -82,6 +81,7 @@ task automatic test_est_convergence();
   sum_p = 0.0;
   for (int s = first_seed; s < first_seed + seeds; s++) begin
     seed_plant(s, 1'(model));
+    if (s == first_seed && $test$plusargs("noise_lsb")) plant_noise("convergence");
     if (s > first_seed) begin
       env.assert_reset(4);
       tick(4);

@@ -1132,10 +1132,21 @@ with every parameter in [-0.1, 0.1] to a parameter mean-square error of
 
 A sub-ADC is updated once every ``16*Msigma`` samples, so the number of
 samples needed for a given error grows in proportion to Msigma, and the
-20,000-sample figure of the convergence target holds only at Msigma 7. The
-bandwidth model converges more slowly than the timing model at the same
-Msigma, because its ``|G_1|`` is smaller at the reference frequency. For LMS
-(``CTRL.EST_LMS`` 1), ``MU`` = 0x8000 (0.5) is the recommended step size.
+20,000-sample figure of the convergence target is reached only at Msigma 7.
+In the bandwidth model it is reached there only with ``REF_FREQ`` =
+0x6400_0000 (0.391 of a turn a sample, a step of 0.75 turn), which is the
+recommended value for that model. The phi gradient of the bandwidth model is
+about four times smaller than that of the timing model, and part of it is in
+phase with ``F(e^jw, 0)``, where it looks like a gain error. Its useful part
+grows with the frequency, with the ripple of eq. 45 of the method paper laid
+over it, and 0x6400_0000 lies near a ripple peak close to the top of the
+band of section 10.2. With the target 2 plant in the bandwidth model (32
+seeds, 0.14 LSB rms of thermal noise, ``LEAD`` 4, 20,000 samples counted
+from cycle 0 after reset), ``make test T=top.est_m7_band_high`` reaches a
+mean-square error of 2.1e-8 (alpha), 1.4e-7 (beta) and 1.2e-7 (phi) at
+0x6400_0000, and ``make test T=top.est_m7_band`` leaves 1.7e-7, 2.9e-6 and
+5.5e-6 at 0x3400_0000. For LMS (``CTRL.EST_LMS`` 1), ``MU`` = 0x8000 (0.5)
+is the recommended step size.
 
 The slot phase of section 4.1 is rounded to the table grid of 1/4096 turn.
 When ``F`` or ``TRIM_PHASE`` is not a multiple of 2^20, ``u_l`` therefore

@@ -26,11 +26,24 @@ are reported without failing it. The open items are listed in the table.
        ``est_m9_band*`` and ``est_m11_band*`` runs) miss the target 2 figure
        (mean-square parameter error below 1e-6 within 20,000 sample
        periods), although the RTL equals the bit-accurate model in every
-       run. Target 2 is defined at Msigma 7. At Msigma 63 a sub-ADC gets
-       about 20 updates in 20,000 samples, and the bandwidth model converges
-       more slowly, with the double-precision model missing by the same
-       order. The figures are in the Merak-TIADC Verification Plan,
-       section 5.
+       run. Target 2 is defined at Msigma 7, where the bandwidth model meets
+       it only at its own reference frequency (next item). At Msigma 63 a
+       sub-ADC gets about 20 updates in 20,000 samples, and the bandwidth
+       model converges more slowly, with the double-precision model missing
+       by the same order. The figures are in the Merak-TIADC Verification
+       Plan, section 5.
+   * - Target 2 in the bandwidth model is met only at ``REF_FREQ``
+       0x6400_0000
+     - ``top.est_m7_band`` runs the target 2 case in the bandwidth model at
+       the reference of the timing model, 0x3400_0000 (32 seeds, ``LEAD``
+       4, mean removal, 0.14 LSB rms of thermal noise, live state after
+       20,000 samples counted from cycle 0 after reset). It leaves a
+       mean-square error of 1.7e-7 (alpha), 2.9e-6 (beta) and 5.5e-6
+       (phi) and fails, while its output equals the model. At the
+       recommended bandwidth reference of the Merak-TIADC Estimator,
+       section 10.1, ``top.est_m7_band_high`` reaches 2.1e-8, 1.4e-7 and
+       1.2e-7. No register selects the reference by model, so a change of
+       ``CTRL.MODEL`` needs a write of ``REF_FREQ`` and the trims with it.
    * - LMS at the step size of the method paper misses the target 2 figure
      - ``top.est_lms`` (``MU`` 0.2) leaves a beta error of 1.4e-6 after
        20,000 samples. The specification recommends ``MU`` 0.5 for LMS,

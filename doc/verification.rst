@@ -447,6 +447,11 @@ checks. Each is also compared with the bit-accurate model.
    * - ``est_lms_switch``
      - NLMS to sample 10,000, then LMS from a block boundary
      - target 2 figure, no busy skips
+   * - ``est_m7_band``, ``est_m7_band_high``
+     - target 2 case in the bandwidth model at ``REF_FREQ`` 0x3400_0000
+       and 0x6400_0000: 32 plant seeds, noisy plant, ``LEAD`` 4, auto with
+       mean removal, sample periods counted from cycle 0 after reset
+     - target 2 figure after 20,000 sample periods
    * - ``est_m<M>_<model>``, ``est_m<M>_<model>_low``,
        ``est_m<M>_<model>_high``
      - Msigma 9, 11 and 63, timing and bandwidth model, at the testbench's
@@ -518,7 +523,8 @@ follows.
    * - Target 1, accuracy
      - ``target1_accuracy``
    * - Target 2, convergence
-     - ``target2_convergence``
+     - ``target2_convergence`` (timing model), ``est_m7_band_high``
+       (bandwidth model)
    * - Target 3, robustness
      - ``target3_robustness``
    * - Target 4, latency
@@ -698,6 +704,11 @@ that the tests measure.
    * - ``est_lms``, ``est_lms_mu05``
      - beta MSE 1.40e-6 at ``MU`` 0.2 (fails), 3.4e-8 at ``MU`` 0.5
      - 1e-6
+   * - ``est_m7_band``, ``est_m7_band_high``
+     - mean over 32 seeds of the parameter MSE: alpha 1.7e-7, beta 2.9e-6,
+       phi 5.5e-6 at 0x3400_0000 (fail), alpha 2.1e-8, beta 1.4e-7, phi
+       1.2e-7 at 0x6400_0000
+     - 1e-6
    * - ``est_m9_timing`` and its low and high runs
      - largest MSE 2.0e-7, 5.5e-8, 3.5e-8
      - 1e-6
@@ -722,6 +733,9 @@ that the tests measure.
 
 The unit testbenches (``dv/unit``) and the model tests all passed in the same
 run. Code coverage is reported in the Merak-TIADC Code Coverage document.
+
+The ``est_m7_band`` rows come from ``make test T='top.est_m7_band*'`` at
+commit ``25ed74c``, 25 s of run time each after the build.
 
 The target 3 rows come from ``make test T='top.target3_robustness*'`` with
 the replacements limited to the measurement window and the flag checks of

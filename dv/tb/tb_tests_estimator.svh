@@ -44,7 +44,7 @@ endtask
 // frequency taken from plusargs. The live state is read after `samples`
 // sample periods of the reference in force, as in target2_convergence, or of
 // cycle 0 after reset with +from_reset. +lead, +cm_remove and +noise_lsb set
-// the lead, mean removal and thermal noise of the requirement's probe.
+// the lead, mean removal and thermal noise of the plant.
 task automatic test_est_convergence();
   real ma, mb, mp, sum_a, sum_b, sum_p;
   longint start_at;

@@ -37,6 +37,13 @@ OOB_LANE = 8
 OOB_SPAN = 6
 OOB_UPDATE = 5
 HPF_HALF = 51
+
+# Fold measure: accumulators take block b at the end of c + 2
+FOLD_SHIFT = 8
+FOLD_UPDATE = 2
+FOLD_DECAY = 4
+FOLD_RATIO = 4
+FOLD_SCALE = 12
 U24 = (1 << 24) - 1
 
 
@@ -254,11 +261,27 @@ class Guard:
 # -----------------------------------------------------------------------------
 # Out-of-band monitor
 # -----------------------------------------------------------------------------
-def oob_monitor(x, valid, thresholds, cycles):
+def fold_sums(x, reserved):
+    """Per block: reserved and observed sums of q^2, and the reserved lane count."""
+    q = np.asarray(x, np.int64) >> FOLD_SHIFT
+    square = q * q
+    mask = np.asarray(reserved, bool)
+    return (np.where(mask, square, 0).sum(axis=1), np.where(mask, 0, square).sum(axis=1),
+            mask.sum(axis=1))
+
+
+def fold_test(acc, threshold):
+    a_res, a_obs, c_res, c_obs = acc
+    return int(a_res * c_obs > FOLD_RATIO * a_obs * c_res
+               and (a_res << FOLD_SCALE) > threshold * c_res)
+
+
+def oob_monitor(x, valid, reserved, thresholds, cycles, fold_trace=None):
     """Power P and flag OOB seen in every cycle of the run.
 
     x holds the stage 6 output of every aligned block (18 bits, LSB 2^-16),
-    valid the block tags and thresholds OOB_THRESH of every cycle.
+    valid and reserved the block tags and thresholds OOB_THRESH of every cycle.
+    fold_trace, a dict, receives FOLD and the four accumulators of every cycle.
     """
     blocks = x.shape[0]
     stream = np.where(valid[:, None], x, 0).reshape(-1).astype(np.int64)
@@ -268,6 +291,13 @@ def oob_monitor(x, valid, thresholds, cycles):
     p = 0
     oob = 0
     lane_valid = np.asarray(valid, bool)
+    s_res, s_obs, n_res = (values.tolist() for values in fold_sums(x, reserved))
+    acc = (0, 0, 0, 0)
+    acc_before = acc
+    fold = 0
+    if fold_trace is not None:
+        fold_trace["fold"] = np.zeros(cycles + 1, np.int64)
+        fold_trace["acc"] = np.zeros((cycles + 1, 4), np.int64)
     for cycle in range(cycles):
         # P and OOB written at the end of this cycle from the window of c - 5
         c = cycle - OOB_UPDATE
@@ -281,7 +311,24 @@ def oob_monitor(x, valid, thresholds, cycles):
             sq = (hp * hp) >> 4
             p = p - (p >> 4) + (sq >> 4)
         threshold = int(thresholds[cycle]) & 0xFFFFFFFF
-        oob = int(threshold != 0 and p > threshold)
+        oob = int(threshold != 0 and (p > threshold or fold == 1))
+
+        # FOLD from the accumulators and OOB_THRESH of the cycle before
+        if cycle == 0:
+            fold = 0
+        else:
+            fold = fold_test(acc_before, int(thresholds[cycle - 1]) & 0xFFFFFFFF)
+
+        # Accumulators take the block on oob_data two cycles ago
+        acc_before = acc
+        b = cycle - FOLD_UPDATE - OOB_DATA
+        if 0 <= b < blocks and lane_valid[b]:
+            sums = (s_res[b], s_obs[b], n_res[b], LANES - n_res[b])
+            acc = tuple(value - (value >> FOLD_DECAY) + add for value, add in zip(acc, sums))
+
         power[cycle + 1] = p
         flag[cycle + 1] = oob
+        if fold_trace is not None:
+            fold_trace["fold"][cycle + 1] = fold
+            fold_trace["acc"][cycle + 1] = acc
     return power, flag

@@ -343,7 +343,9 @@ class Top:
                 if block + OOB_DATA + 6 < flags.shape[0] and flags[block + OOB_DATA + 6]:
                     events[block] |= EVT_OOB
         path = signal_path(np.array(codes, np.int64).reshape(-1, LANES), tags, bank, events)
-        self.oob_first = oob_monitor(path["stage6"], tags["valid"], thresholds, cycles)
+        self.fold_trace = {}
+        self.oob_first = oob_monitor(path["stage6"], tags["valid"], tags["reserved"], thresholds,
+                                     cycles, self.fold_trace)
         self.path = path
         self.tags = tags
         for text in format_beats(path, beats):

@@ -403,8 +403,9 @@ def test_oob_monitor_against_double():
     x = x // 64 + np.round(2 ** 16 * 0.1 * np.cos(0.85 * np.pi * n)).reshape(blocks, 16)
     valid = np.ones(blocks, bool)
     valid[150] = False
-    power, flag = fg.oob_monitor(x.astype(np.int64), valid, np.full(blocks + 110, 20000),
-                                 blocks + 110)
+    reserved = np.zeros((blocks, 16), bool)
+    power, flag = fg.oob_monitor(x.astype(np.int64), valid, reserved,
+                                 np.full(blocks + 110, 20000), blocks + 110)
     taps = fg.HPF / 2 ** 20
     stream = x.reshape(-1) / 2 ** 16
     p = 0.0

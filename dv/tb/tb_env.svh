@@ -46,6 +46,8 @@ class tb_env;
   longint event_samples[$];  // samples outside normal operation
   longint reject_samples[$];  // reserved samples the guard must reject
   longint invalid_reserved;  // strobed lanes of invalid blocks since reset
+  longint beats_seen;  // accepted beats, and those with the out-of-band flag
+  longint beats_oob;
 
   // ---------------------------------------------------------------------------
   // Histories, indexed by testbench cycle modulo HISTORY
@@ -113,6 +115,8 @@ class tb_env;
     outlier_to      = -1;
     outlier_draws   = 0;
     outliers        = 0;
+    beats_seen      = 0;
+    beats_oob       = 0;
     last_commit     = -1000;
     foreach (strobe_cycle[i]) strobe_cycle[i] = -1;
     restart();
@@ -300,7 +304,11 @@ class tb_env;
       if (tvalid && tready) begin
         rec.beat(cycle, tdata, tuser);
         if (tuser[TUSER_EVT_LSB+EVT_REJECT]) cover_hit("guard event reject on a beat");
-        if (tuser[TUSER_EVT_LSB+EVT_OOB]) cover_hit("guard event out of band on a beat");
+        beats_seen++;
+        if (tuser[TUSER_EVT_LSB+EVT_OOB]) begin
+          beats_oob++;
+          cover_hit("guard event out of band on a beat");
+        end
         if (tuser[TUSER_EVT_LSB+EVT_ROLLBACK]) cover_hit("guard event rollback on a beat");
         if (tuser[TUSER_EVT_LSB+EVT_ACQUIRE]) cover_hit("guard event acquisition on a beat");
       end

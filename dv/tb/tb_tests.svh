@@ -194,6 +194,8 @@ task automatic run_test();
     "target4_latency":     test_target4_latency();
     "guard_startup":       test_guard_startup();
     "guard_oob_startup":   test_guard_oob_startup();
+    "guard_oob_band":      test_guard_oob_band();
+    "guard_oob_inband":    test_guard_oob_inband();
     "guard_rollback":      test_guard_rollback();
     "guard_rollback_trim": test_guard_rollback_trim();
     "guard_divergence":    test_guard_divergence();

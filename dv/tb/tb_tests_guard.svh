@@ -486,3 +486,112 @@ task automatic test_guard_reacquire();
   expect_converged(1.0e-6, "re-acquisition");
   finish();
 endtask
+
+// -----------------------------------------------------------------------------
+// Out-of-band tones whose aliases on the reserved lattice all lie in band
+// -----------------------------------------------------------------------------
+localparam int OOB_QUIET_CYCLES = 100;
+localparam int OOB_TONE_CYCLES = 700;
+localparam int OOB_RUN_IN = 32;
+// The tone's last blocks rebuild reserved samples from the silence after it
+localparam int OOB_TAIL = 20;
+
+// Zero bank from reset, frozen, no amplitude trim, out-of-band interrupt on
+task automatic oob_band_settings(bit agsi);
+  apb_write(REG_MSIGMA, 7);
+  apb_write(REG_TRIM_AMP, 0);
+  apb_write(REG_CTRL, ctrl_word(MODE_FREEZE, 0, agsi, 6));
+  apb_write(REG_OOB_THRESH, 32'h0000_4E20);
+  apb_write(REG_IRQ_ENABLE, 1 << IRQ_OOB);
+endtask
+
+// Every lane carries round(amp*2048*cos(w*n + 0.3)) over the tone span.
+// +turns= gives w in units of pi, +amp= the amplitude and +agsi= the form.
+task automatic test_guard_oob_band();
+  real turns = 0.95;
+  real amp = 0.3;
+  int agsi = 1;
+  longint tone_at, seen, flagged;
+  bit [31:0] status, power;
+  void'($value$plusargs("turns=%f", turns));
+  void'($value$plusargs("amp=%f", amp));
+  void'($value$plusargs("agsi=%d", agsi));
+  env.budget = 1500;
+  start();
+  oob_band_settings(agsi[0]);
+  tone_at = env.reset_end + OOB_QUIET_CYCLES;
+  env.conv.add_tone(amp, turns * PI, 0.3, 16 * tone_at, 16 * (tone_at + OOB_TONE_CYCLES));
+  $display("out of band: tone of %.2f at %.3f pi from cycle %0d, %s", amp, turns, tone_at,
+           agsi ? "aGSI" : "GSI");
+
+  // Beats of the tone's blocks after the run-in
+  wait_cycle(tone_at + OOB_RUN_IN + LAT_TOTAL);
+  seen = env.beats_seen;
+  flagged = env.beats_oob;
+  wait_cycle(tone_at + OOB_TONE_CYCLES / 2);
+  apb_read(REG_OOB_POWER, power);
+  apb_read(REG_STATUS, status);
+  $display("out of band: OOB_POWER %0d against OOB_THRESH 20000, STATUS.OOB %0d", power,
+           status[10]);
+  if (!status[10]) env.error("out of band: STATUS bit 10 clear while the tone runs");
+  else if (power <= 32'h0000_4E20) env.cover_hit("guard out-of-band flag by the fold measure");
+  wait_cycle(tone_at + OOB_TONE_CYCLES + LAT_TOTAL);
+  seen = env.beats_seen - seen;
+  flagged = env.beats_oob - flagged;
+  $display("out of band: %0d of %0d beats after the run-in flagged", flagged, seen);
+  if (seen != OOB_TONE_CYCLES - OOB_RUN_IN)
+    env.error($sformatf("out of band: %0d beats of the tone, expected %0d", seen,
+                        OOB_TONE_CYCLES - OOB_RUN_IN));
+  if (flagged != seen)
+    env.error($sformatf("out of band: %0d of %0d tone beats without TUSER bit 35",
+                        seen - flagged, seen));
+
+  read_counter(REG_CNT_OOB, seen);
+  if (seen == 0) env.error("out of band: CNT_OOB is 0");
+  expect_read(REG_IRQ_STATUS, 1 << IRQ_OOB, "out of band: IRQ_STATUS.OOB", 1 << IRQ_OOB);
+  if (!irq) env.error("out of band: irq low with the out-of-band interrupt enabled");
+  finish();
+endtask
+
+// In-band input under the same settings: an onset from silence may flag,
+// but nothing after the run-in. +input=multitone gives the ten tones of
+// target 1 at a peak of 0.95, otherwise a tone of 0.3 at +turns= pi.
+task automatic test_guard_oob_inband();
+  real turns = 0.3;
+  string input_name = "tone";
+  longint tone_at, seen, flagged, count_before, count_after;
+  bit [31:0] status;
+  void'($value$plusargs("turns=%f", turns));
+  void'($value$plusargs("input=%s", input_name));
+  env.budget = 1500;
+  start();
+  oob_band_settings(1);
+  tone_at = env.reset_end + OOB_QUIET_CYCLES;
+  if (input_name == "multitone")
+    for (int i = 1; i <= 10; i++)
+    env.conv.add_tone(0.095, 2.0 * i * PI / 25.0, 0.0, 16 * tone_at,
+                      16 * (tone_at + OOB_TONE_CYCLES));
+  else env.conv.add_tone(0.3, turns * PI, 0.3, 16 * tone_at, 16 * (tone_at + OOB_TONE_CYCLES));
+  $display("in band: %s from cycle %0d", input_name, tone_at);
+
+  wait_cycle(tone_at + OOB_RUN_IN + LAT_TOTAL);
+  seen = env.beats_seen;
+  flagged = env.beats_oob;
+  apb_write(REG_IRQ_STATUS, 1 << IRQ_OOB);
+  read_counter(REG_CNT_OOB, count_before);
+  wait_cycle(tone_at + OOB_TONE_CYCLES - OOB_TAIL);
+  read_counter(REG_CNT_OOB, count_after);
+  apb_read(REG_STATUS, status);
+  seen = env.beats_seen - seen;
+  flagged = env.beats_oob - flagged;
+  $display("in band: %0d of %0d beats after the run-in flagged, %0d out-of-band events",
+           flagged, seen, count_after - count_before);
+  if (seen == 0) env.error("in band: no beat after the run-in");
+  if (flagged != 0) env.error($sformatf("in band: %0d beats with TUSER bit 35", flagged));
+  if (count_after != count_before)
+    env.error($sformatf("in band: CNT_OOB rose from %0d to %0d", count_before, count_after));
+  if (status[10]) env.error("in band: STATUS bit 10 set");
+  expect_read(REG_IRQ_STATUS, 0, "in band: IRQ_STATUS.OOB", 1 << IRQ_OOB);
+  if (irq) env.error("in band: irq high");
+  finish();
+endtask

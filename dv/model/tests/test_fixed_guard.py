@@ -436,3 +436,166 @@ def test_startup_offsets_flagged_out_of_band_and_converge():
     assert run.irq_status >> 4 & 1 and run.counters["oob"] >= 1
     assert any(user >> 35 & 1 for block, user in run.beats.items() if block < 300)
     assert np.abs(run.state - np.stack([alpha, beta, phi], axis=1)).max() < 1e-3
+
+
+# -----------------------------------------------------------------------------
+# Fold measure of the out-of-band monitor
+# -----------------------------------------------------------------------------
+CTRL_FREEZE_AGSI = MODE_FREEZE | (1 << 3) | (6 << 4)
+CTRL_FREEZE_GSI = MODE_FREEZE | (6 << 4)
+REG_MSIGMA = 0x008
+REG_TRIM_AMP = 0x028
+REG_IRQ_ENABLE = 0x044
+REG_OOB_THRESH = 0x060
+QUIET_BLOCKS = 100
+TONE_BLOCKS = 700
+RUN_IN_BLOCKS = 200
+
+
+class ToneRun:
+    """Zero bank from reset, CTRL freeze, OOB_THRESH 0x4E20, 100 blocks of
+    zero input, then every lane at round(amp*2048*cos(w*n + 0.3))."""
+
+    def __init__(self, w, amp=0.3, ctrl=CTRL_FREEZE_AGSI, msigma=7):
+        timeline = Timeline()
+        writes = [(REG_MSIGMA, msigma), (REG_TRIM_AMP, 0), (REG_CTRL, ctrl),
+                  (REG_OOB_THRESH, 0x4E20), (REG_IRQ_ENABLE, 1 << 4)]
+        for block in range(QUIET_BLOCKS + TONE_BLOCKS):
+            if block < len(writes):
+                timeline.write(*writes[block])
+            codes = None
+            if block >= QUIET_BLOCKS:
+                n = 16 * block + np.arange(16)
+                codes = np.round(amp * 2048 * np.cos(w * n + 0.3)).astype(np.int64)
+            timeline.port(codes=codes)
+        timeline.read_idle((COUNTERS["oob"], REG_STATUS, REG_IRQ_STATUS, REG_OOB_POWER))
+        for _ in range(120):
+            timeline.port(valid=0)
+        ((_, stim, _),) = segments(parse(timeline.text()))
+        self.top = Top()
+        lines, _ = self.top.run(stim)
+        reads = [int(line.split()[3], 16) for line in lines if line[0] == "Q"][-4:]
+        self.cnt_oob, self.status, self.irq_status, self.power = reads
+        self.beats = {int(line.split()[1]) - 107: int(line.split()[3], 16)
+                      for line in lines if line[0] == "B"}
+        self.fold = self.top.fold_trace["fold"]
+
+    def tail_flags(self):
+        """Out-of-band flags of the beats after the tone has run in."""
+        first = QUIET_BLOCKS + RUN_IN_BLOCKS
+        return [self.beats[block] >> 35 & 1
+                for block in range(first, QUIET_BLOCKS + TONE_BLOCKS)]
+
+
+@pytest.mark.parametrize("ctrl", [CTRL_FREEZE_AGSI, CTRL_FREEZE_GSI], ids=["agsi", "gsi"])
+@pytest.mark.parametrize("turns", [0.95, 0.99])
+def test_fold_flags_tone_folded_in_band(turns, ctrl):
+    run = ToneRun(turns * np.pi, ctrl=ctrl)
+    # The high-pass power alone stays below the threshold
+    assert run.power < 0x4E20
+    assert all(run.tail_flags())
+    assert run.fold[fg.OOB_DATA + QUIET_BLOCKS + RUN_IN_BLOCKS:-130].all()
+    assert run.cnt_oob > 0
+    assert run.status >> 10 & 1
+    assert run.irq_status >> 4 & 1
+
+
+def test_fold_flags_low_amplitude_tone():
+    run = ToneRun(0.95 * np.pi, amp=0.1)
+    assert all(run.tail_flags()) and run.status >> 10 & 1
+
+
+@pytest.mark.parametrize("turns", [0.3, 0.7])
+def test_fold_quiet_for_stationary_in_band_tone(turns):
+    run = ToneRun(turns * np.pi)
+    assert not any(run.tail_flags())
+    assert not run.fold[fg.OOB_DATA + QUIET_BLOCKS + RUN_IN_BLOCKS:].any()
+    assert not run.status >> 10 & 1
+
+
+def fold_reference(x, valid, reserved, thresholds, cycles):
+    """Accumulators and FOLD register of every cycle, block by block."""
+    acc = np.zeros((cycles + 1, 4), np.int64)
+    fold = np.zeros(cycles + 1, np.int64)
+    state = [0, 0, 0, 0]
+    for cycle in range(1, cycles + 1):
+        block = cycle - 3 - fg.OOB_DATA
+        if 0 <= block < x.shape[0] and valid[block]:
+            squares = [(int(value) >> 8) ** 2 for value in x[block]]
+            res = [bool(bit) for bit in reserved[block]]
+            adds = (sum(s for s, r in zip(squares, res) if r),
+                    sum(s for s, r in zip(squares, res) if not r),
+                    sum(res), 16 - sum(res))
+            state = [value - value // 16 + add for value, add in zip(state, adds)]
+        acc[cycle] = state
+        if cycle >= 2:
+            a_res, a_obs, c_res, c_obs = (int(v) for v in acc[cycle - 2])
+            limit = int(thresholds[cycle - 2])
+            fold[cycle] = a_res * c_obs > 4 * a_obs * c_res and a_res * 4096 > limit * c_res
+    return acc, fold
+
+
+def fold_stream(blocks, seed):
+    """Blocks whose reserved lanes swing between quiet and loud, with gaps."""
+    rng = np.random.default_rng(seed)
+    x = rng.integers(-2 ** 13, 2 ** 13, (blocks, 16))
+    reserved = np.zeros((blocks, 16), bool)
+    for block in range(blocks):
+        reserved[block, rng.choice(16, rng.integers(0, 4), replace=False)] = True
+    loud = (np.arange(blocks) // 40) % 2 == 1
+    x = np.where(reserved & loud[:, None], 8 * x, x)
+    valid = rng.random(blocks) > 0.1
+    valid[60:75] = False
+    return x.astype(np.int64), valid, reserved
+
+
+def test_fold_accumulators_hold_on_invalid_blocks():
+    blocks = 300
+    cycles = blocks + 120
+    x, valid, reserved = fold_stream(blocks, 5)
+    thresholds = np.full(cycles, 0x4E20)
+    trace = {}
+    fg.oob_monitor(x, valid, reserved, thresholds, cycles, trace)
+    acc, fold = fold_reference(x, valid, reserved, thresholds, cycles)
+    assert (trace["acc"] == acc).all()
+    assert (trace["fold"] == fold).all()
+    for block in np.nonzero(~valid)[0]:
+        cycle = block + fg.OOB_DATA + 3
+        assert (trace["acc"][cycle] == trace["acc"][cycle - 1]).all()
+    assert fold.any() and not fold.all()
+
+
+@pytest.mark.parametrize("value", [-2 ** 17, 2 ** 17 - 1])
+def test_fold_widths_never_wrap_at_full_scale(value):
+    blocks = 400
+    cycles = blocks + 120
+    x = np.full((blocks, 16), value, np.int64)
+    reserved = np.zeros((blocks, 16), bool)
+    reserved[:200] = True
+    valid = np.ones(blocks, bool)
+    trace = {}
+    fg.oob_monitor(x, valid, reserved, np.full(cycles, 0xFFFFFFFF), cycles, trace)
+    acc = trace["acc"]
+    assert acc[:, :2].max() <= 2 ** 26 + 15 and acc[:, :2].max() >= 2 ** 26 - 2 ** 22
+    assert acc[:, 2:].max() <= 271 and acc[:, 2:].max() >= 256
+    assert acc[:, :2].max() < 2 ** 27 and acc[:, 2:].max() < 2 ** 9
+    assert acc.min() >= 0
+
+
+def test_oob_flag_is_power_or_fold_under_nonzero_threshold():
+    blocks = 400
+    cycles = blocks + 120
+    x, valid, reserved = fold_stream(blocks, 9)
+    thresholds = np.array([(0, 0x4E20, 0xFFFFFFFF, 1)[(cycle // 37) % 4]
+                           for cycle in range(cycles)])
+    trace = {}
+    power, flag = fg.oob_monitor(x, valid, reserved, thresholds, cycles, trace)
+    _, fold = fold_reference(x, valid, reserved, thresholds, cycles)
+    expected = [int(thresholds[cycle] != 0 and (power[cycle + 1] > thresholds[cycle]
+                                                or fold[cycle] == 1))
+                for cycle in range(cycles)]
+    assert list(flag[1:]) == expected
+    by_power = [c for c in range(cycles) if expected[c] and fold[c] == 0]
+    by_fold = [c for c in range(cycles) if expected[c] and power[c + 1] <= thresholds[c]]
+    held = [c for c in range(cycles) if thresholds[c] == 0 and fold[c] == 1]
+    assert by_power and by_fold and held

@@ -371,6 +371,21 @@ checks. Each is also compared with the bit-accurate model.
    * - ``guard_oob_startup``
      - large offsets alternating at 0.875 pi from reset
      - out-of-band flag at start-up, convergence, flag cleared afterwards
+   * - ``guard_oob_band``, ``guard_oob_band_gsi``, ``guard_oob_band_099``,
+       ``guard_oob_band_099_gsi``, ``guard_oob_band_low``,
+       ``guard_oob_band_085``, ``guard_oob_band_090``
+     - ideal plant, zero bank, freeze with six aGSI or GSI iterations,
+       Msigma 7, ``TRIM_AMP`` 0, ``OOB_THRESH`` 0x4E20, 100 clocks of zero
+       input, then 700 clocks of a tone of 0.3 (0.1 for ``_low``) at 0.95 pi,
+       0.99 pi, 0.85 pi or 0.90 pi on every lane
+     - TUSER bit 35 on every beat from 32 blocks into the tone, ``STATUS``
+       bit 10 while it runs, ``CNT_OOB`` above 0, ``IRQ_STATUS`` bit 4 and
+       ``irq``
+   * - ``guard_oob_inband``, ``guard_oob_inband_multitone``
+     - settings of ``guard_oob_band`` with a tone of 0.3 at 0.3 pi, or the
+       ten tones of target 1 at a peak of 0.95
+     - from 32 blocks into the input no beat flagged, no out-of-band event,
+       ``STATUS`` bit 10, ``IRQ_STATUS`` bit 4 and ``irq`` low
    * - ``guard_rollback``
      - forced divergence at Msigma 7 with updates in flight
      - live state equal to the last good bank after the rollback, step
@@ -621,6 +636,8 @@ not reached.
      - ``guard_reacquire``
    * - guard out-of-band flag at start-up
      - ``guard_oob_startup``
+   * - guard out-of-band flag by the fold measure
+     - ``guard_oob_band``
    * - guard rollback with updates in flight
      - ``guard_rollback``
    * - guard rollback with a common trim error

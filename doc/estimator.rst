@@ -807,15 +807,50 @@ high-pass taps::
 
 The samples ``x(n-51)`` to ``x(n+51)`` lie in blocks ``b-6`` to ``b``, the
 blocks on ``oob_data`` in cycles ``c-6`` to ``c``. The window is valid when
-the tags of all seven have ``TAG_VALID`` set. The power ``P`` is a 32-bit
-unsigned register and the flag ``OOB`` a 1-bit register, both 0 after reset.
-At the end of cycle ``c+5``::
+the tags of all seven have ``TAG_VALID`` set.
+
+The fold measure compares the power of the rebuilt reserved samples with that
+of the observed samples. With ``r_l`` the ``TAG_RES`` bit of lane ``l`` in the
+tag of block ``b``::
+
+   q_l   = x_b[l] >>> 8                     10 bits signed, LSB 2^-8, floor
+   S_res = sum of q_l^2 over lanes with r_l = 1     23 bits, LSB 2^-16
+   S_obs = sum of q_l^2 over lanes with r_l = 0     23 bits, LSB 2^-16
+   N_res = number of lanes with r_l = 1             0 to 16
+   N_obs = 16 - N_res
+
+The accumulators are four unsigned registers, all 0 after reset. At the end
+of cycle ``c+2`` they take block ``b`` when its tag has ``TAG_VALID`` set, and
+they hold otherwise::
+
+   A_res = A_res - (A_res >> 4) + S_res     27 bits
+   A_obs = A_obs - (A_obs >> 4) + S_obs     27 bits
+   C_res = C_res - (C_res >> 4) + N_res     9 bits
+   C_obs = C_obs - (C_obs >> 4) + N_obs     9 bits
+
+``A_res`` and ``A_obs`` never exceed 2^26 + 15, and ``C_res`` and ``C_obs``
+never exceed 271, so none of them wraps. The fold flag ``FOLD`` is a 1-bit
+register, 0 after reset and at the end of cycle 0. At the end of every later
+cycle ``d`` it is formed from the accumulators and ``OOB_THRESH`` of cycle
+``d-1``::
+
+   FOLD = (A_res*C_obs > 4*A_obs*C_res) and (A_res*2^12 > OOB_THRESH*C_res)
+
+with exact products. The first term holds when the reserved samples carry more
+than four times the mean power of the observed ones, and the second when their
+mean power, scaled by 2^28 as ``P``, exceeds ``OOB_THRESH``, which keeps quiet
+inputs unflagged. A stationary in-band signal gives a ratio near 1. ``FOLD``
+formed at the end of cycle ``c+4`` is the first to include block ``b``.
+
+The power ``P`` is a 32-bit unsigned register and the flag ``OOB`` a 1-bit
+register, both 0 after reset. At the end of cycle ``c+5``::
 
    P   = P - (P >> 4) + (sq >> 4)      window of cycle c valid
    P   = P                             otherwise
-   OOB = (OOB_THRESH != 0) and (P > OOB_THRESH)
+   OOB = (OOB_THRESH != 0) and ((P > OOB_THRESH) or FOLD)
 
-where the comparison uses the new ``P`` and ``OOB_THRESH`` of cycle ``c+5``.
+where the comparison uses the new ``P`` and ``OOB_THRESH`` of cycle ``c+5``,
+and ``FOLD`` is the register in cycle ``c+5``, which includes block ``b``.
 ``P`` holds 2^28 times the power of the high-pass output, with a time
 constant of 16 blocks. The block ``b`` leaves mk_bweq in cycle ``c+6``, and
 mk_guard sets ``EVT_OOB`` in its tag when ``OOB`` is 1 in that cycle. The beat
@@ -827,6 +862,15 @@ The high-pass response is below 2e-4 up to 0.8 pi and 0.36 at 0.85 pi, so a
 tone of amplitude ``A`` at 0.85 pi reads ``P`` near ``0.065 * A^2 * 2^28``.
 Uncorrected mismatch puts images out of band during acquisition, so the flag
 may be set then, and it never gates updates.
+
+Above about 0.914 pi at Msigma 7 (0.978 pi at Msigma 9) every alias of a tone
+on the reserved lattice lies in band, so its observed samples are exactly
+those of an in-band signal. The compensator rebuilds that signal, whose
+reserved samples carry (Msigma-1)^2 times the power of the observed ones, and
+the high-pass output stays near zero, so such a tone is flagged by ``FOLD``
+alone. An in-band signal whose power gathers on the reserved instants at more
+than four times its mean power elsewhere is flagged too, because no monitor of
+the samples can tell it from a folded tone.
 
 7.9 Event flags
 ---------------

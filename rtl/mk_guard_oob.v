@@ -32,6 +32,16 @@ module mk_guard_oob (
   localparam integer POWER_W = 32;
   localparam integer POWER_SHIFT = 4;
   localparam integer PIPE = 5;
+  localparam integer FOLD_SHIFT = 8;
+  localparam integer FOLD_Q_W = X_W - FOLD_SHIFT;
+  localparam integer FOLD_ROOT_W = FOLD_Q_W - 1;
+  localparam integer LANE_SQUARE_W = 2 * FOLD_Q_W - 1;
+  localparam integer FOLD_POWER_W = 27;
+  localparam integer FOLD_COUNT_W = 9;
+  localparam integer FOLD_DECAY = 4;
+  localparam integer RATIO_W = FOLD_POWER_W + FOLD_COUNT_W + 3;
+  localparam integer LEVEL_W = POWER_W + FOLD_COUNT_W + 1;
+  localparam integer LEVEL_SHIFT = 12;
 
   localparam signed [SUM_W-1:0] HP_HALF = 1 <<< (HP_FRAC_SHIFT - 1);
   localparam signed [HP_W-1:0] HP_MAX = {1'b0, {HP_W - 1{1'b1}}};
@@ -57,6 +67,27 @@ module mk_guard_oob (
       end else begin
         high_tap = -low;
       end
+    end
+  endfunction
+
+  // Square of a 10-bit sample as a folded sum of partial products. A negative
+  // q is squared through its ones' complement root, plus 2*root + 1.
+  function [LANE_SQUARE_W-1:0] fold_square;
+    input [FOLD_Q_W-1:0] q;
+    reg [FOLD_ROOT_W-1:0] root;
+    reg [LANE_SQUARE_W-1:0] row;
+    reg [LANE_SQUARE_W-1:0] sum;
+    integer bit_index;
+    begin
+      root = q[FOLD_ROOT_W-1:0] ^ {FOLD_ROOT_W{q[FOLD_Q_W-1]}};
+      sum  = {LANE_SQUARE_W{1'b0}};
+      for (bit_index = 0; bit_index < FOLD_ROOT_W; bit_index = bit_index + 1) begin
+        row = {{LANE_SQUARE_W - FOLD_ROOT_W{1'b0}}, root} >> (bit_index + 1);
+        row = (row << (2 * bit_index + 2)) | ({{LANE_SQUARE_W - 1{1'b0}}, 1'b1} << (2 * bit_index));
+        sum = sum + (root[bit_index] ? row : {LANE_SQUARE_W{1'b0}});
+      end
+      row = {{LANE_SQUARE_W - FOLD_ROOT_W - 1{1'b0}}, root, 1'b1};
+      fold_square = sum + (q[FOLD_Q_W-1] ? row : {LANE_SQUARE_W{1'b0}});
     end
   endfunction
 
@@ -213,6 +244,122 @@ module mk_guard_oob (
   end
 
   // ---------------------------------------------------------------------------
+  // Fold measure
+  // ---------------------------------------------------------------------------
+  // The squares are taken from the history one cycle after the block, so the
+  // accumulators see block b at the end of cycle c+2.
+  reg [LANES-1:0] reserved_reg;
+  reg [LANES-1:0] square_reserved_reg;
+  wire [LANES*LANE_SQUARE_W-1:0] lane_squares;
+
+  always @(posedge clk) begin
+    reserved_reg        <= oob_tag[TAG_RES_LSB+:LANES];
+    square_reserved_reg <= reserved_reg;
+  end
+
+  genvar square_lane;
+  generate
+    for (square_lane = 0; square_lane < LANES; square_lane = square_lane + 1) begin : g_square
+      // Bit 1 of a square is always 0.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [LANE_SQUARE_W-1:0] lane_square = fold_square(
+          block[1][square_lane*X_W+FOLD_SHIFT+:FOLD_Q_W]
+      );
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      reg [LANE_SQUARE_W-1:2] high_reg;
+      reg low_reg;
+
+      always @(posedge clk) begin
+        high_reg <= lane_square[LANE_SQUARE_W-1:2];
+        low_reg  <= lane_square[0];
+      end
+
+      assign lane_squares[square_lane*LANE_SQUARE_W+:LANE_SQUARE_W] = {high_reg, 1'b0, low_reg};
+    end
+  endgenerate
+
+  // Sums of an invalid block are forced to 0, so an unknown square never
+  // reaches an accumulator through a hold folded into its adder.
+  wire [LANES-1:0] reserved_mask = square_reserved_reg & {LANES{valid_reg[2]}};
+  wire [LANES-1:0] observed_mask = ~square_reserved_reg & {LANES{valid_reg[2]}};
+
+  reg [FOLD_POWER_W-1:0] reserved_power_reg;
+  reg [FOLD_POWER_W-1:0] observed_power_reg;
+  reg [FOLD_COUNT_W-1:0] reserved_count_reg;
+  reg [FOLD_COUNT_W-1:0] observed_count_reg;
+  reg [FOLD_POWER_W-1:0] reserved_power_next;
+  reg [FOLD_POWER_W-1:0] observed_power_next;
+  reg [FOLD_COUNT_W-1:0] reserved_count_next;
+  reg [FOLD_COUNT_W-1:0] observed_count_next;
+  reg [FOLD_POWER_W-1:0] square_wide;
+  integer sum_lane;
+
+  always @(*) begin
+    reserved_power_next = reserved_power_reg - (reserved_power_reg >> FOLD_DECAY);
+    observed_power_next = observed_power_reg - (observed_power_reg >> FOLD_DECAY);
+    reserved_count_next = reserved_count_reg - (reserved_count_reg >> FOLD_DECAY);
+    observed_count_next = observed_count_reg - (observed_count_reg >> FOLD_DECAY);
+    for (sum_lane = 0; sum_lane < LANES; sum_lane = sum_lane + 1) begin
+      square_wide = {
+        {FOLD_POWER_W - LANE_SQUARE_W{1'b0}}, lane_squares[sum_lane*LANE_SQUARE_W+:LANE_SQUARE_W]
+      };
+      reserved_power_next = reserved_power_next +
+          (reserved_mask[sum_lane] ? square_wide : {FOLD_POWER_W{1'b0}});
+      observed_power_next = observed_power_next +
+          (observed_mask[sum_lane] ? square_wide : {FOLD_POWER_W{1'b0}});
+      reserved_count_next = reserved_count_next +
+          {{FOLD_COUNT_W - 1{1'b0}}, reserved_mask[sum_lane]};
+      observed_count_next = observed_count_next +
+          {{FOLD_COUNT_W - 1{1'b0}}, observed_mask[sum_lane]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_power_reg <= {FOLD_POWER_W{1'b0}};
+      observed_power_reg <= {FOLD_POWER_W{1'b0}};
+      reserved_count_reg <= {FOLD_COUNT_W{1'b0}};
+      observed_count_reg <= {FOLD_COUNT_W{1'b0}};
+    end else if (valid_reg[2]) begin
+      reserved_power_reg <= reserved_power_next;
+      observed_power_reg <= observed_power_next;
+      reserved_count_reg <= reserved_count_next;
+      observed_count_reg <= observed_count_next;
+    end
+  end
+
+  // Each comparison is one product tree and the sign of its final adder:
+  // x > y is taken as x - y - 1 >= 0.
+  wire [RATIO_W-1:0] ratio_margin =
+      {{RATIO_W - FOLD_POWER_W{1'b0}}, reserved_power_reg} *
+      {{RATIO_W - FOLD_COUNT_W{1'b0}}, observed_count_reg} -
+      (({{RATIO_W - FOLD_POWER_W{1'b0}}, observed_power_reg} *
+      {{RATIO_W - FOLD_COUNT_W{1'b0}}, reserved_count_reg}) << 2) -
+      {{RATIO_W - 1{1'b0}}, 1'b1};
+  wire [LEVEL_W-1:0] level_margin =
+      ({{LEVEL_W - FOLD_POWER_W{1'b0}}, reserved_power_reg} << LEVEL_SHIFT) -
+      {{LEVEL_W - POWER_W{1'b0}}, cfg_oob_thresh} *
+      {{LEVEL_W - FOLD_COUNT_W{1'b0}}, reserved_count_reg} -
+      {{LEVEL_W - 1{1'b0}}, 1'b1};
+
+  reg ratio_reg;
+  reg level_reg;
+  reg fold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ratio_reg <= 1'b0;
+      level_reg <= 1'b0;
+      fold_reg  <= 1'b0;
+    end else begin
+      ratio_reg <= !ratio_margin[RATIO_W-1];
+      level_reg <= !level_margin[LEVEL_W-1];
+      fold_reg  <= ratio_reg && level_reg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Power and flag
   // ---------------------------------------------------------------------------
   reg [PIPE-1:0] window_line_reg;
@@ -243,7 +390,8 @@ module mk_guard_oob (
   wire [POWER_W-1:0] square_term = square_reg[POWER_SHIFT+:POWER_W] >> POWER_SHIFT;
   wire [POWER_W-1:0] power_next = window_line_reg[PIPE-1] ?
       power_reg - (power_reg >> POWER_SHIFT) + square_term : power_reg;
-  wire flag_next = (cfg_oob_thresh != {POWER_W{1'b0}}) && (power_next > cfg_oob_thresh);
+  wire flag_next = (cfg_oob_thresh != {POWER_W{1'b0}}) &&
+      ((power_next > cfg_oob_thresh) || fold_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin

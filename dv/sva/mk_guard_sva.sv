@@ -35,7 +35,11 @@ module mk_guard_sva (
     m_out_tag,
     event_count,
     event_flag,
-    reject_first
+    reject_first,
+    reserved_power,
+    observed_power,
+    reserved_count,
+    observed_count
 );
 
   `include "mk_defs.vh"
@@ -73,6 +77,10 @@ module mk_guard_sva (
   input logic [4:0] event_count;
   input logic event_flag;
   input logic reject_first;
+  input logic [26:0] reserved_power;
+  input logic [26:0] observed_power;
+  input logic [8:0] reserved_count;
+  input logic [8:0] observed_count;
 
   localparam logic [TAG_W-1:0] EVENT_FIELD = TAG_W'((1 << TAG_EVT_W) - 1) << TAG_EVT_LSB;
   localparam logic [TAG_W-1:0] OOB_FLAG = TAG_W'(1) << (TAG_EVT_LSB + EVT_OOB);
@@ -186,6 +194,15 @@ module mk_guard_sva (
       (m_x_tag & ~EVENT_FIELD) == (s_x_tag & ~EVENT_FIELD) &&
       m_x_tag[TAG_EVT_LSB+:TAG_EVT_W] == (s_x_tag[TAG_EVT_LSB+:TAG_EVT_W] | guard_evt));
 
+  // The fold accumulators of the out-of-band monitor never wrap.
+  a_fold_power_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserved_power <= 27'((1 << 26) + 15) && observed_power <= 27'((1 << 26) + 15));
+
+  a_fold_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserved_count <= 9'd271 && observed_count <= 9'd271);
+
   a_tag_oob :
   assert property (@(posedge clk) disable iff (!rst_n)
       (m_out_tag & ~OOB_FLAG) == (s_out_tag & ~OOB_FLAG) &&
@@ -226,5 +243,9 @@ bind mk_guard mk_guard_sva u_mk_guard_sva (
     .m_out_tag        (m_out_tag),
     .event_count      (u_wdog.event_count_reg),
     .event_flag       (u_wdog.event_reg),
-    .reject_first     (reject_line_reg[0])
+    .reject_first     (reject_line_reg[0]),
+    .reserved_power   (u_oob.reserved_power_reg),
+    .observed_power   (u_oob.observed_power_reg),
+    .reserved_count   (u_oob.reserved_count_reg),
+    .observed_count   (u_oob.observed_count_reg)
 );

@@ -350,6 +350,10 @@ was also hit with iteration count 7, which acts as 6.
    * - guard out-of-band flag at start-up
      - 1
      - ``guard_oob_startup``
+   * - guard out-of-band flag by the fold measure
+     - 6
+     - ``guard_oob_band``, ``guard_oob_band_gsi``, ``guard_oob_band_099``,
+       ``guard_oob_band_099_gsi``, ``guard_oob_band_low``, ``guard_oob_band_090``
    * - guard rollback with updates in flight
      - 1
      - ``guard_rollback``

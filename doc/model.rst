@@ -205,10 +205,11 @@ The unit-level properties below are checked on the model itself.
    * - Busy skips after an Msigma change, over-range rejection and its TUSER
        flag, cancellation of updates in flight by a manual load
      - ``test_fixed_estimator.py``
-   * - Fold measure of the out-of-band monitor: a tone of 0.3 or 0.1 at
-       0.95 pi or 0.99 pi at Msigma 7 flags every beat in both forms with
-       ``OOB_POWER`` below ``OOB_THRESH``, in-band tones at 0.3 pi and 0.7 pi
-       flag none, accumulators held on invalid blocks and equal to a
-       block-by-block reference, no wrap at full-scale input, and
+   * - Fold measure of the out-of-band monitor at Msigma 7: a tone of 0.3
+       at 0.95 pi or 0.99 pi in both forms, and of 0.1 at 0.95 pi, flags
+       every beat after its run-in with ``OOB_POWER`` below ``OOB_THRESH``,
+       in-band tones at 0.3 pi and 0.7 pi flag none after it, accumulators
+       held on invalid blocks and equal to a block-by-block reference, no
+       wrap at full-scale input, and
        ``OOB = (OOB_THRESH != 0) and ((P > OOB_THRESH) or FOLD)``
      - ``test_fixed_guard.py``

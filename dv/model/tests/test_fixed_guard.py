@@ -502,6 +502,7 @@ def test_fold_flags_tone_folded_in_band(turns, ctrl):
 
 def test_fold_flags_low_amplitude_tone():
     run = ToneRun(0.95 * np.pi, amp=0.1)
+    assert run.power < 0x4E20
     assert all(run.tail_flags()) and run.status >> 10 & 1
 
 

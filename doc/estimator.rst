@@ -1176,9 +1176,10 @@ turn at Msigma 7, 9 and 11).
 ``|G_1|`` grows with the frequency, so ``phi`` converges faster at higher
 ``F``. At Msigma 7 with ``TRIM_AMP`` 0.5, ``REF_FREQ`` = 0x3400_0000
 (0.203 of a turn a sample, a step of 0.75 turn) is the recommended value.
-With it, the ``mk_nlms.nlms`` run of ``make test`` brings a timing-model plant
-with every parameter in [-0.1, 0.1] to a parameter mean-square error of
-2.2e-8 within 20,000 samples of the end of the first pass.
+With it, ``make test T=top.target2_convergence`` brings the target 2 plant in
+the timing model (32 seeds, every parameter in [-0.1, 0.1]) to a mean-square
+error of 8.0e-9 (alpha), 4.0e-8 (beta) and 2.5e-8 (phi) within 20,000
+sample periods counted from cycle 0 after reset.
 
 A sub-ADC is updated once every ``16*Msigma`` samples, so the number of
 samples needed for a given error grows in proportion to Msigma, and the

@@ -515,9 +515,8 @@ runs the DAC at full amplitude.
 
 The seeds of ``target2_convergence`` are 1 to 32 of the testbench's own
 generator, so the mismatches do not depend on the simulator seed. Sample
-periods count from the cycle in which the test's reference frequency takes
-effect, and a freeze written to land at sample 20,000 stops the estimator
-before the live state is read.
+periods count from cycle 0 after reset, and a freeze written to land at
+sample 20,000 stops the estimator before the live state is read.
 
 3. Requirement Coverage
 =======================
@@ -702,8 +701,8 @@ that the tests measure.
        model, worst interleave spur -86.5 dBFS
      - 1 dB below the model, -80 dBFS
    * - ``target2_convergence``
-     - mean over 32 seeds of the parameter MSE: alpha 8.2e-9, beta 4.1e-8,
-       phi 2.5e-8
+     - mean over 32 seeds of the parameter MSE after 20,000 sample periods
+       from cycle 0 after reset: alpha 8.0e-9, beta 4.0e-8, phi 2.5e-8
      - 1e-6
    * - ``target3_robustness`` (seed 1)
      - largest move from the converged mean 5.81e-4; 86 of 9,362 reserved

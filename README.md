@@ -128,7 +128,7 @@ their figures were not recorded. The full tables are in the Merak-TIADC Verifica
 | Item | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
 | Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | 57.83 dB against 58.04 dB, worst spur -86.5 dBFS, plant noise 0.14 LSB rms | `make test T=top.target1_accuracy` | `0952f7e`, `7fbdee1` |
-| Target 2, convergence, timing model | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 at `REF_FREQ` 0x3400_0000 | `make test T=top.target2_convergence` | `0952f7e`, `7fbdee1` |
+| Target 2, convergence, timing model | parameter MSE below 1e-6 within 20,000 sample periods counted from cycle 0 after reset, mean of 32 seeds | alpha 8.0e-9, beta 4.0e-8, phi 2.5e-8 at `REF_FREQ` 0x3400_0000 | `make test T=top.target2_convergence` | `fae8569` |
 | Target 2, convergence, bandwidth model | as above | alpha 2.1e-8, beta 1.4e-7, phi 1.2e-7 at the recommended `REF_FREQ` 0x6400_0000; missed at 0x3400_0000 with alpha 1.7e-7, beta 2.9e-6, phi 5.5e-6 (known failure); noisy plant, 20,000 samples from cycle 0 after reset | `make test T=top.est_m7_band_high`, `make test T=top.est_m7_band` | `25ed74c` |
 | Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB | four seeds, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected and flagged | `make test T='top.target3_robustness*'` | `0952f7e`, `7fbdee1` |
 | Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode, readable | 107 cycles for 1,620 beats over 112 mode settings, `LATENCY` reads 107 | `make test T=top.target4_latency` | `0952f7e`, `7fbdee1` |

@@ -353,8 +353,9 @@ The per-beat flags are listed below.
        block, over-range or outlier)
    * - 35
      - out of band
-     - out-of-band power above ``OOB_THRESH`` when the block left the
-       equalizer
+     - the out-of-band flag of the Estimator specification, section 7.8,
+       when the block left the equalizer (high-pass power or rebuilt reserved
+       power above ``OOB_THRESH``)
    * - 36
      - rollback
      - a watchdog rollback load was in progress when the block left stage 1

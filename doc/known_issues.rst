@@ -113,6 +113,24 @@ are reported without failing it. The open items are listed in the table.
        against a threshold of 20,000, so the start-up reading of design
        review finding R10 does not hold at this monitor.
        ``top.guard_oob_startup`` uses an offset pattern at 0.875 pi.
+   * - The out-of-band monitor misses tones just above 0.8 pi
+     - The high-pass response is below 2e-4 up to 0.8 pi and rises through the
+       transition band, and the fold measure sees less reserved than observed
+       power there. At ``OOB_THRESH`` 0x4E20 a tone of amplitude 0.3 at 0.82 pi
+       reads 10,178 on ``OOB_POWER`` and is not flagged, and at amplitude 0.1
+       nothing below about 0.835 pi is flagged (``top.guard_oob_band*`` and the
+       model tests of ``dv/model/tests/test_fixed_guard.py``). From 0.825 pi to
+       pi the model flags every tone of amplitude 0.3 with 0, 1, 3 or 6
+       iterations and at Msigma 7, 9, 11 and 63.
+   * - The fold measure also flags some in-band signals
+     - Above about 0.914 pi at Msigma 7 (0.978 pi at Msigma 9) the observed
+       samples of a tone are exactly those of an in-band signal, so the
+       monitor flags the rebuilt reserved samples when their power exceeds
+       four times that of the observed ones (Merak-TIADC Estimator, section
+       7.8). An in-band signal whose power gathers on the reserved instants
+       is flagged as well, and a signal that starts from silence raises one
+       out-of-band event, because the rebuilt samples of the blocks before it
+       see it while the observed ones are still zero.
    * - The saturation of the reference terms is reached by no test
      - ``TRIM_AMP`` is refused above 0x145A2, where no term ``u_l`` reaches
        its limit in either model (``dv/model/tests/test_reference_terms.py``),

@@ -106,6 +106,13 @@ per run.
      - 4
      - pass
      - ``formal``
+   * - A cycle held by a lead decrease leaves the sequence as it is, and a
+       held cycle is reached in the cover run (``p_held_still``, ``c_held``)
+     - mk_calsched
+     - prove
+     - 4
+     - pass
+     - ``formal``
    * - A strobed entry reaches the ingest side exactly lead clocks later with
        its mask, lanes and phases, and is never read again, before or after a
        lead change or a reset (``p_arrive_now``, ``p_arrive_later``,

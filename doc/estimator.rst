@@ -916,6 +916,46 @@ that grows within the bound of the residual test, by a factor of four over a
 window. A step size of 2 or more, which neither would catch in acquisition,
 is refused at the register (section 10.3).
 
+7.11 Settings for target 1
+--------------------------
+
+At ``MU`` 1.0 every update takes the whole error of one 12-bit sample into
+the parameters, so the converged estimate keeps the jitter of a single
+sample, and a bank committed from it carries that jitter into every block it
+serves. In the accuracy case of the requirements (the method paper's vectors
+repeated around the sixteen sub-ADCs, ten tones at 0.95 of full scale, 0.14
+code LSB rms of thermal noise, Msigma 7, ``REF_FREQ`` 0x3400_0000) the
+offsets of such a bank lie up to 0.3 code LSB rms from the plant, and a
+record under that one bank shows offset spurs at multiples of fs/16 above the
+-80 dBFS of the target. A smaller step averages the error over more samples.
+The estimator therefore acquires at ``MU`` 1.0 and runs at a steady-state
+step before the bank that serves the signal is committed. The recommended
+sequence is listed below, in clocks from the end of reset.
+
+.. list-table:: Recommended settings for target 1
+   :header-rows: 1
+
+   * - Clock
+     - Setting
+     - Meaning
+   * - 0
+     - ``MU`` 0x00010000 (1.0), auto mode
+     - acquisition at the reset step, the step of target 2
+   * - 1,200
+     - ``MU`` 0x00002000 (0.125)
+     - steady-state step, written after acquisition
+   * - 2,200
+     - ``CTRL`` freeze, then one ``CMD.COMMIT``
+     - one bank from the settled estimate
+
+Auto mode may stay on instead of the freeze. Each timer commit then snapshots
+the estimate running at the steady-state step, whatever ``COMMIT_INTERVAL``
+holds. The step of 0.125 leaves about a third of the offset error of
+``MU`` 1.0, and a step of 0.25 leaves less margin to the target. The figures
+of the three steps are given in the Merak-TIADC Verification Plan, section 5.
+Target 3 and the guard settings of section 7.10 are measured at ``MU`` 1.0,
+and the steady-state step has not been run with them.
+
 8. Outputs
 ==========
 

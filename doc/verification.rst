@@ -152,23 +152,33 @@ and record kind. The comparison covers every accepted beat, ``cal_inject``,
 and ``PSLVERR`` of every APB read and the response of every write. A single
 difference fails the test and the first cases are printed with the lanes that
 differ. A cycle out of reset whose record carries no ``irq`` value fails the
-test as well. For target tests it also reads the ideal
-samples and computes the SNDR of the beats over 65,536 samples, the largest
-interleave spur of a 65,536-point Blackman-Harris spectrum, and the same SNDR
-for the double-precision model. That model runs the NLMS estimator of the
-method paper on the same reserved 12-bit codes to the end of the window, with
-the reference phase, ``TRIM_AMP``, ``MU`` and ``ZETA`` taken from the
-timeline. Each span of ``COMMIT_INTERVAL`` cycles of the window is
-compensated with six sequential aGSI iterations using the estimate at the
-start of the span, as the design commits its banks. With thermal noise the
-estimate of any single cycle carries the estimator's own jitter, and a
-reference frozen at one cycle moved by 1.2 dB between the seeds of target 3.
-The SNDR with the estimate frozen at the first block of the window is printed
-as well. Reserved samples that the testbench spoiled on purpose, and clipped
-ones, are left out of that estimate, as a perfect guard would. For target 3
-the converged value of each of the 48 parameters is its mean over the 1,024
-cycles before the events start, and the value in force in that last cycle and
-every later write must lie within 1e-3 of it.
+test as well. For target tests it also reads the ideal samples and computes
+the SNDR of the beats over 65,536 samples, the largest interleave spur of a
+65,536-point Blackman-Harris spectrum, and the same SNDR for the
+double-precision model. The target tests clear ``CTRL.CM_REMOVE``, because the
+SNDR is taken against ``x(nT)`` and a bank without the mean gain and phi
+leaves the plant's own mean gain and delay in the output. That model runs the
+NLMS estimator of the method paper on the same reserved 12-bit codes to the
+end of the window, with the reference phase, ``TRIM_AMP``, ``MU`` and ``ZETA``
+taken from the timeline. The estimator updates in auto mode only, and
+``CTRL``, ``MU`` and ``ZETA`` are taken as sampled in ``T0`` of each slot. A
+target 1 window must lie under one bank. ``check.py`` finds the commit
+requests of ``CMD.COMMIT`` and of the timer (Merak-TIADC Parameter Bank,
+section 2.1) in the timeline and fails the run when a request falls later than
+256 clocks before the first block of the window. The whole window is then
+compensated with six sequential aGSI iterations using the estimate that the
+last commit before it snapshots, with the updates written back before its
+start cycle. For target 3 each span of ``COMMIT_INTERVAL`` cycles of the
+window is compensated using the estimate at the start of the span, as the
+design commits its banks. With thermal noise the estimate of any single cycle
+carries the estimator's own jitter, and a reference frozen at one cycle moved
+by 1.2 dB between the seeds of target 3. The SNDR with the estimate frozen at
+the first block of the window is printed as well. The worst spur is printed
+with its bin. Reserved samples that the testbench spoiled on purpose, and
+clipped ones, are left out of that estimate, as a perfect guard would. For
+target 3 the converged value of each of the 48 parameters is its mean over the
+1,024 cycles before the events start, and the value in force in that last
+cycle and every later write must lie within 1e-3 of it.
 
 The flags of every beat of the 4,096-beat window of target 3 are compared with
 rules taken from the timeline and the specification, not from the model. The
@@ -344,10 +354,20 @@ checks. Each is also compared with the bit-accurate model.
    * - ``lane_delay``
      - lanes up to three clocks early, ``LANE_DELAY`` set, lead 3
      - SNDR at least 50 dB
-   * - ``target1_accuracy``
-     - noisy plant, paper vectors, ten tones, auto with six aGSI iterations,
-       3,000 clocks to converge, then 4,096 beats
-     - target 1 by ``check.py``
+   * - ``target1_accuracy``, ``target1_accuracy_seed2`` to
+       ``target1_accuracy_seed8``
+     - noisy plant at seeds 1 to 8, paper vectors, ten tones, lead 4, auto
+       with six aGSI iterations and mean removal off, ``MU`` 1.0 and from
+       clock 1,200 the steady-state 0.125 (Estimator specification, section
+       7.11), freeze and one ``CMD.COMMIT`` at clock 2,200, then 4,096 beats
+       from 300 clocks after the commit
+     - target 1 by ``check.py`` on a record under one bank, no commit during
+       the record
+   * - ``target1_accuracy_auto``
+     - as ``target1_accuracy`` at seed 1, but auto mode throughout with
+       ``COMMIT_INTERVAL`` 4,608, and the 4,096 beats from 300 clocks after
+       the first timer commit
+     - as ``target1_accuracy``
    * - ``target2_convergence``
      - 32 fixed seeds of mismatch in [-0.1, 0.1], band-limited noise,
        Msigma 7, NLMS mu 1, zeta ``0x432``
@@ -516,7 +536,7 @@ follows.
    * - Reset under traffic, access in the first cycle after reset
      - ``reset_traffic``
    * - Target 1, accuracy
-     - ``target1_accuracy``
+     - ``target1_accuracy*``
    * - Target 2, convergence
      - ``target2_convergence``
    * - Target 3, robustness
@@ -658,9 +678,10 @@ that the tests measure.
    * - Test
      - Measured
      - Limit
-   * - ``target1_accuracy``
-     - noisy plant: SNDR 57.83 dB against 58.04 dB for the double-precision
-       model, worst interleave spur -86.5 dBFS
+   * - ``target1_accuracy*``
+     - one committed bank, eight noise seeds and the auto run: SNDR 59.17 to
+       59.52 dB against 59.35 to 59.68 dB for the double-precision model,
+       worst interleave spur -89.4 dBFS (table below)
      - 1 dB below the model, -80 dBFS
    * - ``target2_convergence``
      - mean over 32 seeds of the parameter MSE: alpha 8.2e-9, beta 4.1e-8,
@@ -720,6 +741,81 @@ that the tests measure.
      - exact match of every beat, strobe, DAC word and APB response
      - exact
 
+The target 1 runs are listed below by noise seed. They come from ``make test
+T='top.target1*'``, where each run takes 12 to 20 s on one core, under 3 s of
+it in simulation and the rest in ``check.py``. The columns for the steady-state
+steps 0.25 and 1.0 are runs of the same test on the testbench of that build
+with ``+steady_mu=4000`` and ``+steady_mu=10000``, which ``make test`` does
+not run. At ``MU`` 1.0 three of the eight seeds miss -80 dBFS, and the auto
+run at ``MU`` 1.0 reads -80.7, -77.5 and -83.1 dBFS at seeds 2, 5 and 6. The
+offset error is the rms distance of the committed ``alpha`` from the plant, in
+code LSB, as the test prints it. The spur frequency is a fraction of the
+sample rate.
+
+.. list-table:: Target 1 by noise seed, one committed bank
+   :header-rows: 1
+
+   * - Seed
+     - SNDR and model at 0.125 (dB)
+     - Worst spur at 0.125 (dBFS, at)
+     - Offset error at 0.125 and 1.0 (LSB)
+     - Worst spur at 0.25 (dBFS)
+     - Worst spur at 1.0 (dBFS, at)
+   * - 1
+     - 59.25, 59.41
+     - -89.9, 0.375
+     - 0.090, 0.149
+     - -89.2
+     - -84.8, 0.3125
+   * - 2
+     - 59.41, 59.59
+     - -90.9, 0.26
+     - 0.077, 0.282
+     - -91.0
+     - -78.9, 0.25
+   * - 3
+     - 59.35, 59.52
+     - -90.3, 0.0625
+     - 0.083, 0.239
+     - -88.1
+     - -81.6, 0.25
+   * - 4
+     - 59.17, 59.35
+     - -89.4, 0.0625
+     - 0.102, 0.243
+     - -87.5
+     - -80.7, 0.3125
+   * - 5
+     - 59.49, 59.66
+     - -90.3, 0.1875
+     - 0.083, 0.292
+     - -87.5
+     - -79.2, 0.25
+   * - 6
+     - 59.30, 59.46
+     - -92.3, 0.33
+     - 0.081, 0.250
+     - -88.0
+     - -79.9, 0.1875
+   * - 7
+     - 59.33, 59.47
+     - -90.3, 0.0625
+     - 0.087, 0.249
+     - -89.4
+     - -80.5, 0.375
+   * - 8
+     - 59.41, 59.58
+     - -90.6, 0.0625
+     - 0.062, 0.184
+     - -88.9
+     - -80.8, 0.3125
+   * - 1, auto mode
+     - 59.52, 59.68
+     - -91.9, 0.26
+     - 0.065, not run
+     - not run
+     - not run
+
 The unit testbenches (``dv/unit``) and the model tests all passed in the same
 run. Code coverage is reported in the Merak-TIADC Code Coverage document.
 
@@ -729,9 +825,9 @@ section 1.3, on unchanged RTL. The table was first taken before the read data of
 the reference configuration error were added. The ``.ci/run`` of commit
 ``0952f7e`` (RTL as at ``de623b8``, two cores, Merak-TIADC Build and Check
 Flow, section 9.1) ran every test with ``irq`` compared in every cycle and
-printed the same target 1 to 4 figures and the SNDR of ``converge``,
+printed the same target 2 to 4 figures and the SNDR of ``converge``,
 ``bandwidth`` and ``smoke`` given above. The ``.ci/run`` of commit
 ``7fbdee1``, with the same RTL and the checks of the present tree, printed
-every figure of the table again. The model tests,
+every figure of the table but the target 1 rows again. The model tests,
 ``dv/model/tests/test_fixed_regs.py`` included, pass on the model with the
 register header that carries the new bits.

@@ -326,8 +326,8 @@ def spectrum_dbfs(signal):
     return 20.0 * np.log10(np.maximum(amp, 1e-20))
 
 
-def interleave_spur_dbfs(signal, tone_freqs, lanes=LANES, guard=4):
-    """Largest spur at k fs/lanes and k fs/lanes +- f_in, in dBFS.
+def interleave_spur(signal, tone_freqs, lanes=LANES, guard=4):
+    """Largest spur at k fs/lanes and k fs/lanes +- f_in, in dBFS, and its bin.
 
     The peak is taken within +-guard bins of each image (the window's main
     lobe); images that fall within that distance of an input tone are skipped.
@@ -338,15 +338,22 @@ def interleave_spur_dbfs(signal, tone_freqs, lanes=LANES, guard=4):
     images = [k / lanes for k in range(1, lanes)]
     for f in tones:
         images += [k / lanes + s * f for k in range(lanes) for s in (1, -1)]
-    worst = -np.inf
+    worst, where = -np.inf, 0
     for f in images:
         f = abs(((f + 0.5) % 1.0) - 0.5)
         if np.min(np.abs(tones - f)) * count <= 2 * guard:
             continue
         b = int(round(f * count))
         lo, hi = max(b - guard, 0), min(b + guard + 1, len(spec))
-        worst = max(worst, np.max(spec[lo:hi]))
-    return worst
+        peak = lo + int(np.argmax(spec[lo:hi]))
+        if spec[peak] > worst:
+            worst, where = spec[peak], peak
+    return worst, where
+
+
+def interleave_spur_dbfs(signal, tone_freqs, lanes=LANES, guard=4):
+    """Largest spur of interleave_spur in dBFS."""
+    return interleave_spur(signal, tone_freqs, lanes, guard)[0]
 
 
 # -----------------------------------------------------------------------------

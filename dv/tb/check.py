@@ -39,9 +39,21 @@ TUSER_REJECT = 34
 TUSER_OOB = 35
 # T0 of a reserved sample is the cycle its block reaches the port plus LAT_INGEST
 LAT_INGEST = 2
+REG_CTRL = 0x004
+CTRL_RESET = 0x168
 REG_LANE_DELAY = 0x010
+REG_MU = 0x014
+REG_COMMIT_INTERVAL = 0x02C
+COMMIT_INTERVAL_RESET = 0x400
+REG_CMD = 0x030
 REG_GUARD_CTRL = 0x04C
 GUARD_CTRL_RESET = 0x2
+# The estimate written back in cycle T0+15 is seen by a commit from T0+16
+WRITE_BACK_SEEN = 16
+# A commit requested this many clocks before the first block of a target 1
+# window has flipped its bank before it, even behind the hold-off of a
+# previous commit (start within 128 + 61 clocks, flip 61 clocks later)
+BANK_SETTLE = 256
 # The replaced count must lie within this many binomial standard deviations
 SHARE_SIGMAS = 4.0
 # blocks after the tone starts before its power reaches the threshold, and
@@ -239,43 +251,82 @@ def register_trace(writes, start, end, addr, reset_value, delay=1):
     return values
 
 
-def double_model_output(obs, codes, writes, reset_end, first, count, lead, spoiled):
+def commit_requests(writes, reset_end, end):
+    """Cycles in [reset_end, end) with a commit request from CMD.COMMIT or the timer.
+
+    The timer follows the Merak-TIADC Parameter Bank, section 2.1. Model
+    changes and rollbacks, which also request commits, are not modelled.
+    """
+    ctrl = register_trace(writes, reset_end, end, REG_CTRL, CTRL_RESET)
+    interval = register_trace(writes, reset_end, end, REG_COMMIT_INTERVAL, COMMIT_INTERVAL_RESET)
+    requests = [cycle + 1 for cycle, addr, data, strb in writes
+                if addr == REG_CMD and strb & 1 and data & 1 and reset_end <= cycle + 1 < end]
+    timer = 0
+    for offset in range(end - reset_end):
+        if ctrl[offset] & 3:
+            timer = 0
+        elif timer + 1 >= max(int(interval[offset]) & 0xFFFFF, 128):
+            requests.append(reset_end + offset)
+            timer = 0
+        else:
+            timer += 1
+    return sorted(requests)
+
+
+def double_model_output(obs, codes, writes, reset_end, first, count, lead, spoiled,
+                        bank_start=None):
     """Estimate from the reserved codes and compensate, in double precision.
 
     Reserved samples that the testbench spoiled, and clipped ones, are left
-    out of the estimate, as a perfect guard would. The estimator runs on to
-    the end of the window. Returns two compensated windows: one with the
-    estimate frozen at the start of the window, and one that takes the
-    running estimate every COMMIT_INTERVAL cycles, as the banks of the design
-    do, together with the estimate at the start of the window.
+    out of the estimate, as a perfect guard would. The estimator updates in
+    auto mode only, with CTRL and MU as sampled in T0 of each slot. With
+    bank_start, the start cycle of the one commit in force over the window,
+    the whole window is compensated with the estimate that commit snapshots.
+    Otherwise the estimate taken at the start of the window and the running
+    estimate taken every COMMIT_INTERVAL cycles, as the banks of the design
+    do, give two compensated windows. Returns the window with the estimate
+    frozen at its start, the committed window, the estimate at the start of
+    the window and the interval (None for one bank).
     """
     from dv.model import double_model as dm
 
     filters = dm.designed_filters()
     end = first + count // 16
     cycles = np.arange(reset_end, end)
+    slot_end = end + lead + LAT_INGEST + 1
     freq = register_trace(writes, reset_end, end, 0x01C, 0x09800000, delay=2)
     trim_phase = register_trace(writes, reset_end, end, 0x024, 0, delay=2)
     trim_amp = register_trace(writes, reset_end, end, 0x028, 0x8000)
-    mu = register_trace(writes, reset_end, end, 0x014, 0x10000)
-    zeta = register_trace(writes, reset_end, end, 0x018, 0x432)
-    interval = int(register_trace(writes, reset_end, end, 0x02C, 0)[first - reset_end])
-    interval = interval if 0 < interval < count // 16 else count // 16
+    ctrl = register_trace(writes, reset_end, slot_end, REG_CTRL, CTRL_RESET)
+    mu = register_trace(writes, reset_end, slot_end, REG_MU, 0x10000)
+    zeta = register_trace(writes, reset_end, slot_end, 0x018, 0x432)
+    if bank_start is None:
+        interval = int(register_trace(writes, reset_end, end, REG_COMMIT_INTERVAL, 0)
+                       [first - reset_end])
+        interval = interval if 0 < interval < count // 16 else count // 16
+        boundaries = list(range(first, end, interval))
+    else:
+        interval = None
+        boundaries = [first]
     phase = np.zeros(len(cycles), dtype=np.int64)
     phase[1:] = np.cumsum(16 * freq[:-1]) % (1 << 32)
 
     # Estimate, with a snapshot at the start of every commit interval
-    boundaries = list(range(first, end, interval))
     snapshots = {}
+    bank = None
     strobes = {r[0]: r[3][0] for r in obs if r[2] == "I"}
     gamma = np.zeros((16, 3))
     gains_cache = {}
     for index, cycle in enumerate(cycles):
         block = int(cycle) + lead
+        slot = block + LAT_INGEST - reset_end
         while boundaries and block >= boundaries[0]:
             snapshots[boundaries.pop(0)] = gamma.copy()
+        if bank_start is not None and bank is None \
+                and slot + WRITE_BACK_SEEN > bank_start - reset_end:
+            bank = gamma.copy()
         mask = strobes.get(int(cycle), 0)
-        if not mask or block not in codes:
+        if not mask or block not in codes or ctrl[slot] & 3:
             continue
         f = int(freq[index])
         if f not in gains_cache:
@@ -288,9 +339,11 @@ def double_model_output(obs, codes, writes, reset_end, first, count, lead, spoil
                 sigma = code / 2048.0
                 gamma[lane], _ = dm.update(gamma[lane], sigma, gains_cache[f],
                                            trim_amp[index] / 65536.0, theta,
-                                           mu[index] / 65536.0, zeta[index] / 2 ** 30)
+                                           mu[slot] / 65536.0, zeta[slot] / 2 ** 30)
     for boundary in boundaries:
         snapshots[boundary] = gamma.copy()
+    if bank_start is not None and bank is None:
+        bank = gamma.copy()
 
     # Compensation of each interval with the margin of the stage windows
     margin = 64
@@ -308,6 +361,8 @@ def double_model_output(obs, codes, writes, reset_end, first, count, lead, spoil
         return out[-1][16 * margin:16 * (margin + segment_end - segment_first)]
 
     frozen = compensate(first, end, snapshots[first])
+    if bank_start is not None:
+        return frozen, compensate(first, end, bank), bank, None
     committed = np.concatenate([compensate(b, min(b + interval, end), snapshots[b])
                                 for b in range(first, end, interval)])
     return frozen, committed, snapshots[first], interval
@@ -355,19 +410,38 @@ def target_metrics(run_dir, meta, obs):
     if keep.sum() < count // 4:
         raise CheckError("too few samples outside the events for SNDR")
 
+    # Target 1 is measured on one committed bank
+    bank_start = None
+    if meta.get("target") == "1":
+        end = first + count // 16
+        requests = commit_requests(writes, reset_end, end)
+        before = [r for r in requests if r <= first - BANK_SETTLE]
+        inside = [r for r in requests if r > first - BANK_SETTLE]
+        if not before or inside:
+            raise CheckError(f"target 1 window from block {first} is not under one bank: commit "
+                             f"requests {before[-1:]} before it and {inside[:4]} within "
+                             f"{BANK_SETTLE} clocks of it or inside it")
+        bank_start = before[-1] + 1
+        mu = register_trace(writes, reset_end, end, REG_MU, 0x10000)
+        print(f"target 1: one bank, committed from cycle {bank_start}, MU {mu[0] / 65536:.4g} "
+              f"from reset, {mu[bank_start - reset_end] / 65536:.4g} at the commit")
+
     frozen, reference, gamma, interval = double_model_output(
-        obs, codes, writes, reset_end, first, count, lead, meta["spoiled"])
+        obs, codes, writes, reset_end, first, count, lead, meta["spoiled"], bank_start)
     sndr_rtl = sndr(truth, observed, keep)
     sndr_ref = sndr(truth, reference, keep)
     sndr_frozen = sndr(truth, frozen, keep)
-    spur_rtl = dm.interleave_spur_dbfs(observed, tones)
-    spur_ref = dm.interleave_spur_dbfs(reference, tones)
+    spur_rtl, bin_rtl = dm.interleave_spur(observed, tones)
+    spur_ref, bin_ref = dm.interleave_spur(reference, tones)
+    source = (f"the estimate committed in cycle {bank_start}" if interval is None
+              else f"its estimate taken every {interval} cycles")
     print(f"target metrics over {int(keep.sum())} samples from block {first}, plant noise "
           f"{meta.get('noise_lsb', '0')} LSB rms:")
-    print(f"  SNDR RTL {sndr_rtl:.2f} dB, double-precision model {sndr_ref:.2f} dB with its "
-          f"estimate taken every {interval} cycles (margin {SNDR_MARGIN_DB} dB), "
-          f"{sndr_frozen:.2f} dB with it frozen at the first block")
-    print(f"  worst interleave spur RTL {spur_rtl:.1f} dBFS, model {spur_ref:.1f} dBFS "
+    print(f"  SNDR RTL {sndr_rtl:.2f} dB, double-precision model {sndr_ref:.2f} dB with "
+          f"{source} (margin {SNDR_MARGIN_DB} dB), {sndr_frozen:.2f} dB with the estimate "
+          "frozen at the first block")
+    print(f"  worst interleave spur RTL {spur_rtl:.1f} dBFS at bin {bin_rtl} "
+          f"({bin_rtl / count:.4f} fs), model {spur_ref:.1f} dBFS at bin {bin_ref} "
           f"(limit {SPUR_LIMIT_DBFS} dBFS)")
     print(f"  double-model estimate alpha {np.round(gamma[:4, 0], 4)} beta "
           f"{np.round(gamma[:4, 1], 4)} phi {np.round(gamma[:4, 2], 4)} (lanes 0..3)")

@@ -782,24 +782,83 @@ task automatic test_apb_access();
   finish();
 endtask
 
-// Requirement target 1: SNDR against the double-precision model and
-// interleave spurs, measured by check.py over 4096 beats
+// Requirement target 1 on a record under one committed bank, measured by
+// check.py over 4096 beats. The bank is committed after the estimator has
+// settled at the steady-state step, because at MU 1.0 it keeps the jitter of
+// single samples. +commit_interval= stays in auto mode and takes the bank from
+// the first timer commit, and +steady_mu= (hexadecimal) sets another step.
+localparam bit [31:0] TARGET1_STEADY_MU = 32'h0000_2000;
+localparam int TARGET1_ACQUIRE = 1200;
+localparam int TARGET1_SETTLE = 2200;
+
+// RMS distance of the active bank from the plant
+task automatic bank_error(bit bank_b);
+  bit [31:0] word[3];
+  real plant[3], sum[3] = '{0.0, 0.0, 0.0};
+  bit [11:0] base = bank_b ? REG_BANK_B_BASE : REG_BANK_A_BASE;
+  for (int k = 0; k < LANES; k++) begin
+    env.conv.lane_params(k, 16 * env.cycle, plant[0], plant[1], plant[2]);
+    for (int f = 0; f < 3; f++) begin
+      apb_read(base + 12'(16 * k + 4 * f), word[f]);
+      sum[f] += (from_q22(word[f]) - plant[f]) * (from_q22(word[f]) - plant[f]) / LANES;
+    end
+  end
+  $display("bank %s against the plant, rms: alpha %.3f LSB, beta %.2e, phi %.2e",
+           bank_b ? "B" : "A", $sqrt(sum[0]) * 2048.0, $sqrt(sum[1]), $sqrt(sum[2]));
+endtask
+
 task automatic test_target1_accuracy();
+  bit [31:0] steady_mu = TARGET1_STEADY_MU;
+  bit [31:0] status;
+  int interval = 0;
+  longint commit_at, commits, commits_after;
+  void'($value$plusargs("steady_mu=%h", steady_mu));
+  void'($value$plusargs("commit_interval=%d", interval));
   env.budget = 12000;
+  env.path.lead = 4;
   env.conv.paper_vectors();
   env.conv.multitone(0.95);
   plant_noise("target 1");
   start();
   setup_reference(7);
-  apb_write(REG_COMMIT_INTERVAL, 128);
+  if (interval != 0) apb_write(REG_COMMIT_INTERVAL, interval);
   apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
-  tick(3000);
+
+  // Acquisition at MU 1.0, then the steady-state step
+  wait_cycle(env.reset_end + TARGET1_ACQUIRE);
+  apb_write(REG_MU, steady_mu);
+
+  // One bank: the commit of a freeze, or the first timer commit
+  if (interval == 0) begin
+    wait_cycle(env.reset_end + TARGET1_SETTLE);
+    apb_write(REG_CTRL, ctrl_word(MODE_FREEZE));
+    tick(40);
+    apb_write(REG_CMD, 1 << CMD_COMMIT);
+    commit_at = env.cycle;
+  end else begin
+    if (interval < 4096 + 400)
+      env.error($sformatf("target 1: COMMIT_INTERVAL %0d is too short for one bank", interval));
+    commit_at = env.reset_end + interval - 1;
+    wait_cycle(commit_at);
+  end
+  tick(300);
+  apb_read(REG_STATUS, status);
+  if (status[1]) env.error("target 1: commit still pending 300 clocks after its request");
+  read_counter(REG_CNT_COMMIT, commits);
+  $display("target 1: MU %.4f from clock %0d, %0d commits, record from clock %0d, bank of %0d",
+           real'(steady_mu) / 65536.0, TARGET1_ACQUIRE, commits, env.cycle - env.reset_end,
+           commit_at - env.reset_end);
+
   env.sb.sndr_from = env.cycle;
   env.rec.note($sformatf("metrics_from %0h", env.cycle));
   env.rec.note("metrics_beats 4096");
   env.rec.note($sformatf("lead %0d", env.path.lead));
   env.rec.note("target 1");
-  tick(4096 + 20);
+  bank_error(status[0]);
+  wait_cycle(env.sb.sndr_from + 4096 + 20);
+  read_counter(REG_CNT_COMMIT, commits_after);
+  if (commits_after != commits)
+    env.error($sformatf("target 1: %0d commits during the record", commits_after - commits));
   $display("SV SNDR over the measured blocks: %.2f dB", env.sb.sndr_db());
   finish();
 endtask

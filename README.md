@@ -127,7 +127,7 @@ their figures were not recorded. The full tables are in the Merak-TIADC Verifica
 
 | Item | Requirement | Measured | Make target | Commit |
 |---|---|---|---|---|
-| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | 57.83 dB against 58.04 dB, worst spur -86.5 dBFS, plant noise 0.14 LSB rms | `make test T=top.target1_accuracy` | `0952f7e`, `7fbdee1` |
+| Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | one committed bank, after acquisition at `MU` 1.0 and `MU` 0.125 from clock 1,200 (Estimator specification, section 7.11), eight noise seeds and one auto run: SNDR 59.17 to 59.52 dB against 59.35 to 59.68 dB, worst spur -89.4 dBFS, plant noise 0.14 LSB rms | `make test T='top.target1*'` | this change |
 | Target 2, convergence | parameter MSE below 1e-6 within 20,000 sample periods, mean of 32 seeds | alpha 8.2e-9, beta 4.1e-8, phi 2.5e-8 | `make test T=top.target2_convergence` | `0952f7e`, `7fbdee1` |
 | Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB | four seeds, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected and flagged | `make test T='top.target3_robustness*'` | `0952f7e`, `7fbdee1` |
 | Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode, readable | 107 cycles for 1,620 beats over 112 mode settings, `LATENCY` reads 107 | `make test T=top.target4_latency` | `0952f7e`, `7fbdee1` |

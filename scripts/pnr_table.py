@@ -8,7 +8,8 @@ Each argument is NAME=FOLDER, where FOLDER is the WORK_HOME of one flow run.
 A run passes when every net is routed, the router leaves no DRC violation,
 setup slack at the slow corner and hold slack at the fast corner are not
 negative, and the final SDC holds a minimum and a maximum delay on every port
-other than the clock. A missing report or field fails the run. The table is
+other than the clock, each taken from a register clock pin of the run rather
+than the ideal edge. A missing report or field fails the run. The table is
 written as text, and beside it as a reStructuredText list-table (.rst) and a
 Markdown table (.md).
 """
@@ -59,6 +60,11 @@ def corner_report(path):
     return fields
 
 
+def corner_figure(corners, key):
+    """Slack of a corner that fails no run, None where not reported."""
+    return float(corners[key].split()[0]) if key in corners else None
+
+
 def port_bits(netlist, design):
     """Port bit names of the top module of the final netlist."""
     bits, inside = {}, False
@@ -95,6 +101,16 @@ def unconstrained_ports(sdc, bits):
                 seen.setdefault((direction, name), set()).update(bounds)
     return [name for name, direction in bits.items()
             if name not in clocks and seen.get((direction, name), set()) != {"-min", "-max"}]
+
+
+def ideal_edge_ports(sdc):
+    """Ports whose delay counts from the ideal clock edge, not a register clock pin."""
+    ports = set()
+    for line in sdc.read_text().splitlines():
+        match = DELAY.match(line)
+        if match and "-reference_pin" not in line.split():
+            ports.update(match.group(2).split())
+    return sorted(ports)
 
 
 def run_time(folder):
@@ -177,7 +193,9 @@ def row(name, folder, configs):
     if synth is None:
         raise Missing("synth_stat.txt: cell count missing")
     bits = port_bits(flow_file(folder, "results", "6_final.v"), design)
-    loose = unconstrained_ports(flow_file(folder, "results", "6_final.sdc"), bits)
+    final_sdc = flow_file(folder, "results", "6_final.sdc")
+    loose = unconstrained_ports(final_sdc, bits)
+    ideal = ideal_edge_ports(final_sdc)
     seconds, memory = run_time(folder)
 
     figures = {
@@ -189,6 +207,8 @@ def row(name, folder, configs):
         "util": 100.0 * float(metric(metrics, "finish__design__instance__utilization")),
         "setup": float(corners["setup WC worst slack"].split()[0]),
         "hold": float(corners["hold BC worst slack"].split()[0]),
+        "setup BC": corner_figure(corners, "setup BC worst slack"),
+        "hold WC": corner_figure(corners, "hold WC worst slack"),
         "drc": int(metric(route, "detailedroute__route__drc_errors")),
         "time": seconds,
         "memory": memory,
@@ -204,6 +224,8 @@ def row(name, folder, configs):
         misses.append(f"hold ({corners['hold BC failing']} endpoints)")
     if loose:
         misses.append(f"{len(loose)} ports without min and max delay ({loose[0]})")
+    if ideal:
+        misses.append(f"{len(ideal)} ports timed from the ideal clock edge ({ideal[0]})")
     figures["result"] = "met" if not misses else "missed: " + ", ".join(misses)
     figures["design"] = design
     figures["unit"] = figures["run"]["unit"]
@@ -214,7 +236,12 @@ def row(name, folder, configs):
 # Tables
 # -----------------------------------------------------------------------------
 HEADINGS = ["Run", "Unit", "Laid out", "Cells after synthesis", "Cells", "Setup slack, WC",
-            "Hold slack, BC", "DRC", "Time and peak memory", "Result"]
+            "Hold slack, BC", "Setup slack, BC", "Hold slack, WC", "DRC", "Time and peak memory",
+            "Result"]
+
+
+def slack_text(slack):
+    return "not reported" if slack is None else f"{slack:+.1f} ps"
 
 
 def spoken_time(seconds):
@@ -231,6 +258,8 @@ def table_columns(figures, markup):
         f"{figures['cells']:,}",
         f"{figures['setup']:+.1f} ps",
         f"{figures['hold']:+.1f} ps",
+        slack_text(figures["setup BC"]),
+        slack_text(figures["hold WC"]),
         f"{figures['drc']}",
         f"{spoken_time(figures['time'])}, {figures['memory'] / 1024:.1f} GB",
         figures["result"],
@@ -251,6 +280,10 @@ def markdown_table(rows):
     return "\n".join(lines) + "\n"
 
 
+def optional(slack):
+    return "-" if slack is None else f"{slack:.1f}"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", required=True, help="table file, .rst and .md are written beside it")
@@ -259,7 +292,7 @@ def main():
     args = parser.parse_args()
 
     header = (f"{'run':20} {'unit':14} {'synth':>7} {'cells':>7} {'macros':>6} {'area um2':>8} "
-              f"{'util %':>6} {'WC setup':>9} {'BC hold':>8} {'DRC':>4} {'time':>6} {'peak GB':>7}  "
+              f"{'util %':>6} {'WC setup':>9} {'BC hold':>8} {'BC setup':>9} {'WC hold':>8} {'DRC':>4} {'time':>6} {'peak GB':>7}  "
               f"{'result':20}  laid out")
     lines = ["Layout per run, clock 1875 ps, slack in ps after routing with extracted "
              "parasitics, time in h:min", "", header, "-" * len(header)]
@@ -281,7 +314,9 @@ def main():
         hours, rest = divmod(int(figures["time"]), 3600)
         lines.append(f"{name:20} {figures['unit']:14} {figures['synth']:>7} {figures['cells']:>7} "
                      f"{figures['macros']:>6} {figures['area']:>8.0f} {figures['util']:>6.1f} "
-                     f"{figures['setup']:>9.1f} {figures['hold']:>8.1f} {figures['drc']:>4} "
+                     f"{figures['setup']:>9.1f} {figures['hold']:>8.1f} "
+                     f"{optional(figures['setup BC']):>9} {optional(figures['hold WC']):>8} "
+                     f"{figures['drc']:>4} "
                      f"{hours:>3}:{rest // 60:02d} {figures['memory'] / 1024:>7.1f}  "
                      f"{figures['result']:20}  {describe(figures['design'], figures)}")
     lines += ["", "synth: cells after synthesis; cells: standard cells of the final layout, "

@@ -7,13 +7,13 @@
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-# A run named after a unit lays out the whole unit from rtl/<unit>.f with
-# syn/config.mk, or with its own config in syn/pnr/ where its floorplan or
-# port budget differs. A run with a config of its own in syn/pnr/ lays out a
-# unit at reduced parameters or a kept sub-module, and that config includes
-# syn/config.mk and names the unit, its cells and the copies of the module
-# (PNR_UNIT, PNR_UNIT_CELLS, PNR_COPIES). Runs go one after the other to bound
-# the memory.
+# Every run has a config syn/pnr/<run>.mk, which includes syn/config.mk and
+# names the unit, its cells and the copies of the module (PNR_UNIT,
+# PNR_UNIT_CELLS, PNR_COPIES). A run named after a unit lays out the whole
+# unit, and any other run a unit at reduced parameters or a kept sub-module.
+# The config also names the SDC, syn/pnr/unit_clock.sdc with the register in
+# UNIT_CLOCK_REGISTER or a port budget of the run's own. Runs go one after the
+# other to bound the memory.
 #
 # The module runs inside a whole unit (mk_guard_*, mk_pbank_div) and aGSI at
 # three slots stay runnable by name but are not in PNR_RUNS. The first are laid
@@ -27,7 +27,7 @@ PNR_HOME      = $(BUILD)/pnr
 PNR_TABLE     = $(PNR_HOME)/pnr_table.txt
 RUN          ?=
 
-pnr_config    = $(if $(wildcard syn/pnr/$(1).mk),syn/pnr/$(1).mk,syn/config.mk)
+pnr_config    = syn/pnr/$(1).mk
 
 # The memory limit is raised above the cosine table, which the flow counts as
 # a memory although it maps it to gates, as in make synth-unit. NUM_CORES sets
@@ -35,8 +35,7 @@ pnr_config    = $(if $(wildcard syn/pnr/$(1).mk),syn/pnr/$(1).mk,syn/config.mk)
 # whatever the thread count, so runs above 40,000 cells go one at a time.
 ORFS_LAYOUT   = $(ORFS) DESIGN_CONFIG=$(abspath $(call pnr_config,$(1))) \
   WORK_HOME=$(abspath $(PNR_HOME)/$(1)) SYNTH_MEMORY_MAX_BITS=40000 \
-  $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES)) \
-  $(if $(wildcard syn/pnr/$(1).mk),,DESIGN_NAME=$(1) SYN_FILE_LIST=rtl/$(1).f)
+  $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 
 .PHONY: pnr pnr-unit pnr-table pnr-budget
 
@@ -47,10 +46,9 @@ ORFS_LAYOUT   = $(ORFS) DESIGN_CONFIG=$(abspath $(call pnr_config,$(1))) \
 # reads the routed database with the extracted parasitics and reports setup
 # and hold at each corner on its own.
 pnr-unit:
-	@test -n "$(RUN)" || { echo "ERROR: set RUN=<unit or syn/pnr config name>"; exit 1; }
+	@test -n "$(RUN)" || { echo "ERROR: set RUN=<syn/pnr config name>"; exit 1; }
 	@$(call require_tools,$(YOSYS) openroad klayout)
-	@$(call require_files,$(FLOW_HOME)/Makefile $(call pnr_config,$(RUN)) \
-	  $(if $(wildcard syn/pnr/$(RUN).mk),,rtl/$(RUN).f))
+	@$(call require_files,$(FLOW_HOME)/Makefile $(call pnr_config,$(RUN)))
 	@mkdir -p $(PNR_HOME)/$(RUN)
 	$(call ORFS_LAYOUT,$(RUN)) finish > $(PNR_HOME)/$(RUN)/run.log 2>&1 || \
 	  { tail -n 20 $(PNR_HOME)/$(RUN)/run.log; \

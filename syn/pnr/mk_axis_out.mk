@@ -27,3 +27,7 @@ export HOLD_SLACK_MARGIN = 5
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 export MACRO_PLACE_HALO = 6 6
+
+# Port budgets from a register clock pin of the unit
+export SDC_FILE            = $(SYN_HOME)/pnr/unit_clock.sdc
+export UNIT_CLOCK_REGISTER = write_beat_reg[0]

@@ -23,3 +23,7 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+# Port budgets from a register clock pin of the module
+export SDC_FILE            = $(SYN_HOME)/pnr/unit_clock.sdc
+export UNIT_CLOCK_REGISTER = cos_value[0]

@@ -77,7 +77,8 @@ set_output_delay -max $select_max   -clock clk -reference_pin $stage_clock_pin $
 set_output_delay -min $select_hold  -clock clk -reference_pin $stage_clock_pin $select_outputs
 
 # The bank terms are wired straight from the stage ports bank_a_* and
-# bank_b_*, so they keep the budgets between units from the ideal edge, as in
-# syn/constraint.sdc (a register input of another unit).
-set_input_delay  -max $bank_input   -clock clk $bank_inputs
-set_input_delay  -min $bank_hold    -clock clk $bank_inputs
+# bank_b_*, so they keep the budgets between units of syn/constraint.sdc (a
+# register input of another unit), taken from the same pin because mk_pbank
+# hangs on the same tree.
+set_input_delay  -max $bank_input   -clock clk -reference_pin $stage_clock_pin $bank_inputs
+set_input_delay  -min $bank_hold    -clock clk -reference_pin $stage_clock_pin $bank_inputs

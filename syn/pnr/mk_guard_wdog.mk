@@ -17,3 +17,7 @@ PNR_COPIES             = 1
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+# Port budgets from a register clock pin of the module
+export SDC_FILE            = $(SYN_HOME)/pnr/unit_clock.sdc
+export UNIT_CLOCK_REGISTER = count_reg[0]

@@ -69,6 +69,7 @@ set_output_delay -max $clamp_max     -clock clk -reference_pin $unit_clock_pin [
 set_output_delay -min $clamp_hold    -clock clk -reference_pin $unit_clock_pin [get_ports m_clamped]
 
 # m_error is a register that mk_nlms passes to its own output, so it keeps
-# the budgets between units from the ideal edge, as in syn/constraint.sdc.
-set_output_delay -max $unit_output   -clock clk $error_outputs
-set_output_delay -min $unit_hold     -clock clk $error_outputs
+# the budgets between units of syn/constraint.sdc, taken from the same pin
+# because the capturing unit hangs on the same tree.
+set_output_delay -max $unit_output   -clock clk -reference_pin $unit_clock_pin $error_outputs
+set_output_delay -min $unit_hold     -clock clk -reference_pin $unit_clock_pin $error_outputs

@@ -22,4 +22,5 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 # Port budgets from a register clock pin of the unit
-export SDC_FILE        = $(SYN_HOME)/pnr/mk_pbank.sdc
+export SDC_FILE            = $(SYN_HOME)/pnr/unit_clock.sdc
+export UNIT_CLOCK_REGISTER = bank_a_g[0]

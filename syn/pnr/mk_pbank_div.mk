@@ -15,3 +15,7 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 # Widths that mk_pbank gives the divider
 export VERILOG_TOP_PARAMS = NUM_W 23 QUO_W 20 SIDE_W 62
+
+# Port budgets from a register clock pin of the module
+export SDC_FILE            = $(SYN_HOME)/pnr/unit_clock.sdc
+export UNIT_CLOCK_REGISTER = den_reg[0][0]

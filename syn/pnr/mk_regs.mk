@@ -20,3 +20,7 @@ export CORE_UTILIZATION = 20
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+# Port budgets from a register clock pin of the unit
+export SDC_FILE            = $(SYN_HOME)/pnr/unit_clock.sdc
+export UNIT_CLOCK_REGISTER = ctrl_reg[0]

@@ -1,5 +1,5 @@
 # =============================================================================
-# mk_guard.sdc : port timing of the whole mk_guard
+# unit_clock.sdc : unit port budgets from a register clock pin
 # =============================================================================
 
 # The flow reads the ABC delay target from a "set clk_period" line, so the
@@ -15,15 +15,21 @@ source [file join [file dirname $::env(SDC_FILE)] .. constraint.sdc]
 # Unit clock
 # -----------------------------------------------------------------------------
 # The port delays keep the budgets of syn/constraint.sdc, but are taken from
-# the clock pin of u_oob.data_reg[1][0], the first register of the
-# out-of-band input history, in place of the ideal edge. In mk_top the
-# registers on the far side of every port hang on the same clock tree as
-# those of the unit and are clocked about as late, so a minimum delay from
-# the ideal edge would call for hold buffers on every input path. Before the
-# clock tree the pin is at the ideal edge.
-set unit_clock_pin [get_pins -quiet {u_oob.data_reg[1][0]$_DFF_P_/CLK}]
+# the clock pin of the register that the run config names in
+# UNIT_CLOCK_REGISTER, in place of the ideal edge. In mk_top the registers on
+# the far side of every port hang on the same clock tree as those of the unit
+# and are clocked about as late, so a port delay from the ideal edge would
+# hide the insertion delay from the setup check of every input path and ask
+# for it as hold buffers. Before the clock tree the pin is at the ideal edge.
+# The register is given by its netlist name without the cell suffix that
+# synthesis appends ($_DFF_P_ and the like).
+if { ![info exists ::env(UNIT_CLOCK_REGISTER)] || $::env(UNIT_CLOCK_REGISTER) eq "" } {
+  error "unit_clock.sdc: the run config sets no UNIT_CLOCK_REGISTER"
+}
+set unit_clock_register $::env(UNIT_CLOCK_REGISTER)
+set unit_clock_pin [get_pins -quiet "${unit_clock_register}\$_*/CLK"]
 if { [llength $unit_clock_pin] != 1 } {
-  error "mk_guard.sdc: no register pin u_oob.data_reg\[1\]\[0\]\$_DFF_P_/CLK in the netlist"
+  error "unit_clock.sdc: no single register $unit_clock_register in the netlist"
 }
 
 # -----------------------------------------------------------------------------

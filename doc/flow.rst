@@ -190,7 +190,9 @@ variables changes, so a change of the port budgets needs no new netlist.
 The constraints of ``syn/constraint.sdc`` are listed below. The period is a
 ``set clk_period`` line, from which the flow takes the delay target of ABC, and
 each register input is listed by name and was checked against the assignment of
-its net in the driving unit's RTL.
+its net in the driving unit's RTL. Synthesis and its timing take every port
+delay from the ideal clock edge. The layout runs keep the budgets but take
+every port delay from a register clock pin of the run (section 7.2.1).
 
 .. table:: Constraints of syn/constraint.sdc
 
@@ -322,8 +324,8 @@ stage netlist before the register stage on the Pass 1 window select
 with the stock OpenROAD flow for ASAP7, from synthesis to GDS. Each run is
 ``make pnr-unit RUN=<run>``, which ends with the corner report and the checks
 of section 7.3. ``make pnr`` then writes the table and fails if any run
-failed. Each run takes ``syn/config.mk`` or its own config in ``syn/pnr/``, and
-``syn/constraint.sdc`` or its own SDC (section 7.2.1). Every run synthesizes
+failed. Each run takes its own config ``syn/pnr/<run>.mk``, which includes
+``syn/config.mk`` and names the SDC of the run (section 7.2.1). Every run synthesizes
 its RTL again in its own work folder and never reads a netlist of ``make
 synth``. ``NUM_CORES=<n>`` sets the thread count. Detailed routing took about
 0.3 MB per cell with two, four and six threads alike, so a run that shares
@@ -334,10 +336,10 @@ the machine is limited by its cell count, not its threads.
 
 The units of up to 70,000 cells are laid out whole (``PNR_WHOLE`` of
 ``syn/pnr.mk``), counted by ``make synth-unit`` (section 6.6), and the larger
-units as modules (section 7.2). A module run has a config ``syn/pnr/<run>.mk``
-with ``PNR_UNIT``, ``PNR_UNIT_CELLS`` and ``PNR_COPIES``, from which its share
-is taken against the unit count of section 6.5. The runs are listed below with
-the cells of their synthesis.
+units as modules (section 7.2). The config ``syn/pnr/<run>.mk`` of every run
+sets ``PNR_UNIT``, ``PNR_UNIT_CELLS`` and ``PNR_COPIES``, from which the share of
+a module run is taken against the unit count of section 6.5. The runs are
+listed below with the cells of their synthesis.
 
 .. table:: Layout runs
 
@@ -396,7 +398,7 @@ pin off its track (``ODB_FILE=<database> openroad -no_splash -exit
 syn/pnr/macro_pin_tracks.tcl``). It found 0 pins off track on the databases of
 ``mk_axis_out`` (1,040 pins) and ``mk_calsched`` (416) at ``146b180``. The last
 hold repair works on the wire estimate of global routing, and the extracted
-wires take 3 to 4 ps off the hold at the ``mk_axis_out`` macro write pins, so
+wires take 3 to 5 ps off the hold at the ``mk_axis_out`` macro write pins, so
 ``syn/pnr/mk_axis_out.mk`` sets a repair margin of 5 ps
 (``HOLD_SLACK_MARGIN``). The runs below have a floorplan of their own (pin
 placement counts about 82 slots per micron of die edge one track apart).
@@ -419,8 +421,53 @@ floorplan, where the router left more than 7,400 violations after 80 minutes.
 Its own floorplan lowers that to 16.2 for 27 % more wire and the same setup
 slack after global routing (+176.0 ps against +179.9 ps).
 
-7.2.1 Port Budget of a Module Run
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+7.2.1 Port Delays
+~~~~~~~~~~~~~~~~~
+
+Every layout run takes each port delay from the clock pin of one register of
+the run rather than from the ideal clock edge. In ``mk_top`` the registers on
+the far side of a port hang on the same clock tree as those of the run and are
+clocked about as late (136 ps in ``mk_ingest``, 250 to 440 ps in ``mk_guard``
+and ``mk_pbank``, 166 to 183 ps in ``mk_nlms_loop``, at the slow corner). A delay from the ideal edge would leave that insertion delay
+out of the setup check of every input path, and ask for it as hold buffers on
+every input. Before the clock tree the pin is at the ideal edge. The setup
+check takes the late arrival at the reference pin without reconvergence
+credit, which costs up to about 23 ps at the slow corner.
+
+A run without a port budget of its own takes ``syn/pnr/unit_clock.sdc``. It
+sources ``syn/constraint.sdc`` and sets every port delay again, with the same
+budget, from the register that the run config names in
+``UNIT_CLOCK_REGISTER`` (the netlist name without the cell suffix that
+synthesis appends). The SDC stops the flow when the netlist has no such
+register. The registers are listed below, each checked by the synthesis and
+SDC read of the flow (its ``synth`` target) on the present RTL.
+
+.. table:: Reference register of each run
+
+   ======================  =========================  ==========================================
+   Run                     Register                   SDC
+   ======================  =========================  ==========================================
+   ``mk_ingest``           ``code_d1_reg[0]``         ``unit_clock.sdc``
+   ``mk_axis_out``         ``write_beat_reg[0]``      ``unit_clock.sdc``
+   ``mk_calsched``         ``msigma_reg[0]``          ``unit_clock.sdc``
+   ``mk_ogcorr``           ``tag1_reg[0]``            ``unit_clock.sdc``
+   ``mk_regs``             ``ctrl_reg[0]``            ``unit_clock.sdc``
+   ``mk_guard``            ``u_oob.data_reg[1][0]``   ``unit_clock.sdc``
+   ``mk_pbank``            ``bank_a_g[0]``            ``unit_clock.sdc``
+   ``mk_guard_resid``      ``magnitude_reg[0]``       ``unit_clock.sdc``
+   ``mk_guard_wdog``       ``count_reg[0]``           ``unit_clock.sdc``
+   ``mk_guard_oob``        ``hp_reg[0]``              ``unit_clock.sdc``
+   ``mk_pbank_div``        ``den_reg[0][0]``          ``unit_clock.sdc``
+   ``mk_cos_lookup``       ``cos_value[0]``           ``unit_clock.sdc``
+   ``mk_bweq_lane``        ``sum_reg[2]``             ``unit_clock.sdc``
+   ``mk_gsi_agsi_slot1``   ``diff_hist_reg[0]``       ``unit_clock.sdc``
+   ``mk_gsi_agsi``         ``diff_hist_reg[0]``       ``unit_clock.sdc``
+   ``mk_nlms_norm``        ``beta_reg[5][0]``         ``unit_clock.sdc``
+   ``mk_nlms_loop``        ``m_error[0]``             ``mk_nlms_loop.sdc``, port budget
+   ``mk_gsi_pass1``        ``m_centre[0]``            ``mk_gsi_pass1.sdc``, port budget
+   ``mk_gsi_pass1_slot2``  ``m_centre[0]``            ``mk_gsi_pass1_slot2.sdc``, port budget
+   ``mk_gsi_pass2``        ``bank_reg``               ``mk_gsi_pass2.sdc``, port budget
+   ======================  =========================  ==========================================
 
 The ports of ``mk_nlms_loop`` and of the kept stage modules meet registers of
 their own unit, where the 30 % budget between units would take most of the
@@ -428,11 +475,10 @@ period. These runs take an SDC of their own name in ``syn/pnr/``, with the port
 delays that ``make pnr-budget RUN=<run>`` measured on the unit netlist
 (``BUDGET_NETLIST`` for the stage), setup at the slow corner and hold at the
 fast corner. Each maximum is the longest delay of its row plus 50 ps for the
-wires and skew of the unit layout, and each minimum the shortest delay. Every
-port delay counts from the clock pin of one register of the module, because the
-tree clocks the module late (166 to 183 ps in ``mk_nlms_loop``), and ports
-wired straight to a unit port keep ``syn/constraint.sdc``. The budget of
-``mk_nlms_loop`` on the ``mk_nlms`` netlist ``b6991e44f0`` is given below.
+wires and skew of the unit layout, and each minimum the shortest delay. Ports
+wired straight to a unit port keep the budgets of ``syn/constraint.sdc``. The
+budget of ``mk_nlms_loop`` on the ``mk_nlms`` netlist ``b6991e44f0`` is given
+below.
 
 .. table:: Port budget of mk_nlms_loop, clock 1875 ps
 
@@ -476,19 +522,6 @@ the RTL before that register stage and took the budget of ``c36e7e5343``
    ``mk_gsi_pass2``        ``m_x``, ``m_clip``      109.7 ps (128.8 ps)  178.8 ps   20.3 ps (20.0 ps)  20.0 ps   output select and tag
    ======================  =======================  ===================  =========  =================  ========  ==============================
 
-The whole-unit runs of ``mk_guard`` and ``mk_pbank`` keep the budgets of
-``syn/constraint.sdc``, but their SDCs (``syn/pnr/mk_guard.sdc`` and
-``syn/pnr/mk_pbank.sdc``) set every port delay again from the clock pin of one
-register of the unit (``u_oob.data_reg[1][0]`` and ``bank_a_g[0]``). In
-``mk_top`` the registers on the far side of these ports hang on the same tree
-and are clocked about as late as those of the unit (250 to 440 ps in these
-units), so a minimum delay from the ideal edge would ask for that whole
-insertion delay as hold buffers on every input path. Before the clock tree the
-pin is at the ideal edge. The setup check takes the late arrival at the
-reference pin without reconvergence credit, which costs up to about 23 ps at
-the slow corner. Each SDC stops the flow when the netlist has no such
-register.
-
 7.3 Checks
 ----------
 
@@ -501,6 +534,8 @@ corner, and ``scripts/pnr_table.py`` fails a run on any condition below.
 * negative setup slack at the slow corner or hold slack at the fast corner
 * a port other than the clock without a minimum and a maximum delay in the SDC
   that the flow wrote at the end
+* a port delay in that SDC taken from the ideal clock edge rather than a
+  register clock pin (section 7.2.1)
 
 Setup at the fast corner and hold at the slow corner are reported and fail no
 run. Both corners read one parasitics file and one macro timing view. Every
@@ -516,19 +551,23 @@ outside their laid-out modules, stages 2 to 6 and the glue have no layout.
 
 The table gives every completed layout, one row per run, from ``make pnr-unit
 RUN=<run>`` at the commit of its row, and a new run adds its row of
-``pnr_table.rst`` with the commit. Slack is taken after routing. The times,
+``pnr_table.rst`` with the commit. The rows at ``08798f4`` take every port
+delay from a register clock pin (section 7.2.1), as do ``mk_guard`` and
+``mk_pbank`` with the same registers. The other rows are of runs whose port
+delays were taken wholly or in part from the ideal clock edge (section 7.5).
+Slack is taken after routing. The times,
 with two to eight threads on a shared machine, are upper bounds, and that of
-``mk_regs`` leaves out the metric reports (``SKIP_REPORT_METRICS=1``). The runs
-at ``146b180`` and ``eefbaba`` had two threads each, one after the other, and
-``eefbaba`` changes only ``syn/pnr/mk_axis_out.mk`` from ``146b180``.
+``mk_regs`` leaves out the metric reports (``SKIP_REPORT_METRICS=1``). The run
+at ``146b180`` had two threads, and the runs at ``08798f4`` had four each, one
+after the other.
 
 .. table:: Layout per run, clock 1875 ps
 
    ======================  ========================  =========  ======  =========  ========  ===  ===================  ===========  ===========================
    Run                     Unit and share            Synthesis  Cells   Setup, WC  Hold, BC  DRC  Time, peak memory    Commit       Result
    ======================  ========================  =========  ======  =========  ========  ===  ===================  ===========  ===========================
-   ``mk_ingest``           whole                     4,678      6,693   +986.3 ps  +28.5 ps  0    10 min, 2.5 GB       ``146b180``  met
-   ``mk_axis_out``         whole, five macros        5,195      8,986   +328.8 ps  +1.7 ps   0    24 min, 3.9 GB       ``eefbaba``  met, sixth attempt
+   ``mk_ingest``           whole                     4,678      5,768   +845.5 ps  +28.5 ps  0    15 min, 3.1 GB       ``08798f4``  met
+   ``mk_axis_out``         whole, five macros        5,195      8,056   +364.5 ps  +0.1 ps   0    18 min, 4.3 GB       ``08798f4``  met
    ``mk_ogcorr``           whole                     29,157     32,188  +174.6 ps  +39.2 ps  0    2 h 4 min, 9.5 GB    ``4942a30``  met
    ``mk_calsched``         whole, two macros         10,000     10,602  +99.4 ps   +13.5 ps  0    28 min, 3.8 GB       ``146b180``  met
    ``mk_regs``             whole                     29,496     39,227  +279.9 ps  +52.2 ps  0    1 h 20 min, 13.2 GB  ``0952f7e``  met
@@ -570,8 +609,8 @@ given below where reported.
    ======================  ==========  =========
    Run                     Setup, BC   Hold, WC
    ======================  ==========  =========
-   ``mk_ingest``           +1167.7 ps  +19.4 ps
-   ``mk_axis_out``         +566.0 ps   +29.3 ps
+   ``mk_ingest``           +1098.6 ps  +61.3 ps
+   ``mk_axis_out``         +582.2 ps   +61.7 ps
    ``mk_calsched``         +578.7 ps   +24.6 ps
    ``mk_regs``             +649.9 ps   +68.3 ps
    ``mk_guard``            +600.5 ps   +54.0 ps
@@ -635,6 +674,29 @@ The runs below have no complete layout. ``make pnr`` has not run as a whole.
    ``mk_gsi_agsi``         96,707  not run, above the memory of detailed routing here
    glue of ``mk_top``      0       instances and wires only, nothing to place
    ======================  ======  ==================================================================
+
+The runs below have a layout only under port delays taken from the ideal
+clock edge, so their setup figures of section 7.4 leave out the insertion delay
+of the driving registers on the ports listed. Each must be laid out again under
+its present SDC before its setup figure bounds the paths from those ports.
+
+.. table:: Runs laid out with port delays from the ideal edge
+
+   ======================  ===========  ==========================================================
+   Run                     Commit       Ports timed from the ideal edge, state
+   ======================  ===========  ==========================================================
+   ``mk_ogcorr``           ``4942a30``  every port, to run again
+   ``mk_regs``             ``0952f7e``  every port, to run again
+   ``mk_calsched``         ``146b180``  every port, to run again on its new RTL
+   ``mk_guard_resid``      ``157ea5c``  every port, not run again
+   ``mk_pbank_div``        ``157ea5c``  every port, not run again
+   ``mk_gsi_agsi_slot1``   ``157ea5c``  every port, not run again
+   ``mk_bweq_lane``        ``0d1668a``  every port, not run again
+   ``mk_cos_lookup``       ``0952f7e``  every port, not run again
+   ``mk_nlms_norm``        ``0952f7e``  every port, not run again
+   ``mk_nlms_loop``        ``fdf5898``  ``m_error``, not run again
+   ``mk_gsi_pass2``        ``6e8736c``  bank terms, not run again
+   ======================  ===========  ==========================================================
 
 Detailed routing needs about 0.3 MB per cell (15.4 GB for ``mk_gsi_pass1`` at
 55,678 cells, 21.5 GB for ``mk_guard`` at 69,569 and 23.0 GB for ``mk_pbank``

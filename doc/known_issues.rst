@@ -209,6 +209,18 @@ are reported without failing it. The open items are listed in the table.
        ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no run as
        whole units, and their logic outside the laid-out modules has no
        layout (section 7.5).
+   * - Some layouts took their port delays from the ideal clock edge
+     - Every layout run now takes its port delays from a register clock pin
+       of the run, because the registers on the far side of a port are
+       clocked as late as those of the run (Merak-TIADC Build and Check
+       Flow, section 7.2.1). The layouts of ``mk_ogcorr``,
+       ``mk_regs``, ``mk_calsched``, ``mk_guard_resid``, ``mk_pbank_div``,
+       ``mk_gsi_agsi`` at one slot, ``mk_bweq_lane``, ``mk_cos_lookup`` and
+       ``mk_nlms_norm`` took every port delay from the ideal edge, and those
+       of ``mk_nlms_loop`` and the Pass 2 lane took ``m_error`` and the bank
+       terms from it, so their setup slack leaves out the insertion delay of
+       the driving registers on those ports (section 7.5). None of them has
+       been laid out again. ``mk_calsched`` waits for its new RTL.
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit

@@ -28,3 +28,7 @@ $(call check_tables,BAND_SLOTS TIMING_SLOTS)
 
 export VERILOG_TOP_PARAMS = HALF 17 TABLE_HALF 17 TAP_W 24 SAMPLE_W 18 OUT_W 16 ROUND_SHIFT 21 \
   TAPS_0 $(TIMING_SLOTS) TAPS_1 $(BAND_SLOTS)
+
+# Port budgets from a register clock pin of the module
+export SDC_FILE            = $(SYN_HOME)/pnr/unit_clock.sdc
+export UNIT_CLOCK_REGISTER = sum_reg[2]

@@ -17,3 +17,7 @@ $(call check_tables,LPF_TAPS)
 
 export VERILOG_TOP_PARAMS = LANE_COUNT 16 LANE_W 4 SLOTS 1 SPACING 7 BACK_BLOCKS 4 HALF 51 \
   TABLE_HALF 51 TAP_W 24 SAMPLE_W 18 FRAC 20 TAPS $(LPF_TAPS)
+
+# Port budgets from a register clock pin of the module
+export SDC_FILE            = $(SYN_HOME)/pnr/unit_clock.sdc
+export UNIT_CLOCK_REGISTER = diff_hist_reg[0]

@@ -12,3 +12,7 @@ PNR_UNIT_CELLS         = 63652
 PNR_COPIES             = 1
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+# Port budgets from a register clock pin of the module
+export SDC_FILE            = $(SYN_HOME)/pnr/unit_clock.sdc
+export UNIT_CLOCK_REGISTER = hp_reg[0]

@@ -12,3 +12,7 @@ PNR_UNIT_CELLS         = 291874
 PNR_COPIES             = 3
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+# Port budgets from a register clock pin of the module
+export SDC_FILE            = $(SYN_HOME)/pnr/unit_clock.sdc
+export UNIT_CLOCK_REGISTER = beta_reg[5][0]

@@ -11,6 +11,13 @@ PNR_UNIT               = mk_calsched
 PNR_UNIT_CELLS         = 9809
 PNR_COPIES             = 1
 
+# Hold margin
+# The last hold repair works on the wire estimate of global routing, and the
+# extracted wires leave the write-address pins of the delay line macros a few
+# picoseconds worse (-5.8 ps with no margin). The repair therefore aims 15 ps
+# above zero, as for mk_axis_out.
+export HOLD_SLACK_MARGIN = 15
+
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 # Port budgets from a register clock pin of the unit

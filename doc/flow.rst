@@ -427,12 +427,14 @@ slack after global routing (+176.0 ps against +179.9 ps).
 Every layout run takes each port delay from the clock pin of one register of
 the run rather than from the ideal clock edge. In ``mk_top`` the registers on
 the far side of a port hang on the same clock tree as those of the run and are
-clocked about as late (136 ps in ``mk_ingest``, 250 to 440 ps in ``mk_guard``
-and ``mk_pbank``, 166 to 183 ps in ``mk_nlms_loop``, at the slow corner). A delay from the ideal edge would leave that insertion delay
-out of the setup check of every input path, and ask for it as hold buffers on
-every input. Before the clock tree the pin is at the ideal edge. The setup
-check takes the late arrival at the reference pin without reconvergence
-credit, which costs up to about 23 ps at the slow corner.
+clocked about as late (136 ps in ``mk_ingest``, 163 ps in ``mk_ogcorr``, 250 to
+440 ps in ``mk_guard`` and ``mk_pbank``, 166 to 183 ps in ``mk_nlms_loop``, at
+the slow corner). A
+delay from the ideal edge would leave that insertion delay out of the setup
+check of every input path, and ask for it as hold buffers on every input.
+Before the clock tree the pin is at the ideal edge. The setup check takes the
+late arrival at the reference pin without reconvergence credit, which costs up
+to about 23 ps at the slow corner.
 
 A run without a port budget of its own takes ``syn/pnr/unit_clock.sdc``. It
 sources ``syn/constraint.sdc`` and sets every port delay again, with the same
@@ -568,7 +570,7 @@ after the other.
    ======================  ========================  =========  ======  =========  ========  ===  ===================  ===========  ===========================
    ``mk_ingest``           whole                     4,678      5,768   +845.5 ps  +28.5 ps  0    15 min, 3.1 GB       ``08798f4``  met
    ``mk_axis_out``         whole, five macros        5,195      8,056   +364.5 ps  +0.1 ps   0    18 min, 4.3 GB       ``08798f4``  met
-   ``mk_ogcorr``           whole                     29,157     32,188  +174.6 ps  +39.2 ps  0    2 h 4 min, 9.5 GB    ``4942a30``  met
+   ``mk_ogcorr``           whole                     29,157     31,959  +42.9 ps   +39.4 ps  0    23 min, 8.7 GB       ``08798f4``  met
    ``mk_calsched``         whole, two macros         10,000     10,602  +99.4 ps   +13.5 ps  0    28 min, 3.8 GB       ``146b180``  met
    ``mk_regs``             whole                     29,496     39,227  +279.9 ps  +52.2 ps  0    1 h 20 min, 13.2 GB  ``0952f7e``  met
    ``mk_guard``            whole                     64,963     69,569  +41.7 ps   +25.2 ps  0    1 h 13 min, 21.5 GB  ``7ab2cf1``  met, second attempt
@@ -611,6 +613,7 @@ given below where reported.
    ======================  ==========  =========
    ``mk_ingest``           +1098.6 ps  +61.3 ps
    ``mk_axis_out``         +582.2 ps   +61.7 ps
+   ``mk_ogcorr``           +886.3 ps   +89.5 ps
    ``mk_calsched``         +578.7 ps   +24.6 ps
    ``mk_regs``             +649.9 ps   +68.3 ps
    ``mk_guard``            +600.5 ps   +54.0 ps
@@ -685,7 +688,6 @@ its present SDC before its setup figure bounds the paths from those ports.
    ======================  ===========  ==========================================================
    Run                     Commit       Ports timed from the ideal edge, state
    ======================  ===========  ==========================================================
-   ``mk_ogcorr``           ``4942a30``  every port, to run again
    ``mk_regs``             ``0952f7e``  every port, to run again
    ``mk_calsched``         ``146b180``  every port, to run again on its new RTL
    ``mk_guard_resid``      ``157ea5c``  every port, not run again

@@ -182,9 +182,8 @@ are reported without failing it. The open items are listed in the table.
        corner only. The layout check fails a run on those two only, and
        reports setup at the fast corner and hold at the slow corner without
        failing it (Merak-TIADC Build and Check Flow, sections 6.4 and 7.3).
-       These two figures are given for every completed layout but
-       ``mk_ogcorr``. No synthesis target fails
-       on a negative slack, so its table must be read.
+       These two figures are given for every completed layout. No synthesis
+       target fails on a negative slack, so its table must be read.
    * - The register-file macro views are incomplete
      - ``fakeregfile_64x64`` has one typical Liberty view (25 C, 0.7 V),
        which both corners read, so its own delays and setup and hold figures
@@ -213,10 +212,10 @@ are reported without failing it. The open items are listed in the table.
      - Every layout run now takes its port delays from a register clock pin
        of the run, because the registers on the far side of a port are
        clocked as late as those of the run (Merak-TIADC Build and Check
-       Flow, section 7.2.1). The layouts of ``mk_ogcorr``,
-       ``mk_regs``, ``mk_calsched``, ``mk_guard_resid``, ``mk_pbank_div``,
-       ``mk_gsi_agsi`` at one slot, ``mk_bweq_lane``, ``mk_cos_lookup`` and
-       ``mk_nlms_norm`` took every port delay from the ideal edge, and those
+       Flow, section 7.2.1). The layouts of ``mk_regs``, ``mk_calsched``,
+       ``mk_guard_resid``, ``mk_pbank_div``, ``mk_gsi_agsi`` at one slot,
+       ``mk_bweq_lane``, ``mk_cos_lookup`` and ``mk_nlms_norm`` took every
+       port delay from the ideal edge, and those
        of ``mk_nlms_loop`` and the Pass 2 lane took ``m_error`` and the bank
        terms from it, so their setup slack leaves out the insertion delay of
        the driving registers on those ports (section 7.5). None of them has

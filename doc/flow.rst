@@ -597,7 +597,9 @@ whole ``mk_guard`` ran to global routing with two threads and then on with six
 in the same work folder, and its time is the sum of its steps. The whole
 ``mk_pbank`` did the same with four threads and then six. Its detailed routing
 peaked at 23.0 GB, more than the 22 GB that the 24 GB machine leaves free, and
-ran with a 12 GB swap file. Three
+ran with a 12 GB swap file. The least setup slack of ``mk_ogcorr`` is on an
+input path, from the bank select bit ``s_code_tag[1]`` through the gain
+select, the product and the offset sum into ``g_sat[13].scaled[16]``. Three
 rows are of earlier RTL of their module: ``mk_regs`` before the write limits,
 ``mk_guard_resid`` before the outlier test on the folded error (``7ab2cf1``)
 and ``mk_gsi_pass1_slot2`` before the register stage on the window select. A

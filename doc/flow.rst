@@ -325,9 +325,9 @@ with the stock OpenROAD flow for ASAP7, from synthesis to GDS. Each run is
 ``make pnr-unit RUN=<run>``, which ends with the corner report and the checks
 of section 7.3. ``make pnr`` then writes the table and fails if any run
 failed. Each run takes its own config ``syn/pnr/<run>.mk``, which includes
-``syn/config.mk`` and names the SDC of the run (section 7.2.1). Every run synthesizes
-its RTL again in its own work folder and never reads a netlist of ``make
-synth``. ``NUM_CORES=<n>`` sets the thread count. Detailed routing took about
+``syn/config.mk`` and names the SDC of the run (section 7.2.1). Every run
+synthesizes its RTL again in its own work folder and never reads a netlist of
+``make synth``. ``NUM_CORES=<n>`` sets the thread count. Detailed routing took about
 0.3 MB per cell with two, four and six threads alike, so a run that shares
 the machine is limited by its cell count, not its threads.
 
@@ -429,12 +429,11 @@ the run rather than from the ideal clock edge. In ``mk_top`` the registers on
 the far side of a port hang on the same clock tree as those of the run and are
 clocked about as late (136 ps in ``mk_ingest``, 163 ps in ``mk_ogcorr``, 250 to
 440 ps in ``mk_guard`` and ``mk_pbank``, 166 to 183 ps in ``mk_nlms_loop``, at
-the slow corner). A
-delay from the ideal edge would leave that insertion delay out of the setup
-check of every input path, and ask for it as hold buffers on every input.
-Before the clock tree the pin is at the ideal edge. The setup check takes the
-late arrival at the reference pin without reconvergence credit, which costs up
-to about 23 ps at the slow corner.
+the slow corner). A delay from the ideal edge would leave that insertion delay
+out of the setup check of every input path, and ask for it as hold buffers on
+every input. Before the clock tree the pin is at the ideal edge. The setup
+check takes the late arrival at the reference pin without reconvergence
+credit, which costs up to about 23 ps at the slow corner.
 
 A run without a port budget of its own takes ``syn/pnr/unit_clock.sdc``. It
 sources ``syn/constraint.sdc`` and sets every port delay again, with the same
@@ -553,12 +552,11 @@ outside their laid-out modules, stages 2 to 6 and the glue have no layout.
 
 The table gives every completed layout, one row per run, from ``make pnr-unit
 RUN=<run>`` at the commit of its row, and a new run adds its row of
-``pnr_table.rst`` with the commit. The rows at ``08798f4`` take every port
-delay from a register clock pin (section 7.2.1), as do ``mk_guard`` and
-``mk_pbank`` with the same registers. The other rows are of runs whose port
-delays were taken wholly or in part from the ideal clock edge (section 7.5).
-Slack is taken after routing. The times,
-with two to eight threads on a shared machine, are upper bounds, and that of
+``pnr_table.rst`` with the commit. The rows at ``08798f4``, those of
+``mk_guard`` and ``mk_pbank`` (with the same registers) and those of the two
+Pass 1 runs take every port delay from a register clock pin (section 7.2.1).
+The other rows took some or all port delays from the ideal clock edge (section
+7.5). Slack is taken after routing. The times, with two to eight threads on a shared machine, are upper bounds, and that of
 ``mk_regs`` leaves out the metric reports (``SKIP_REPORT_METRICS=1``). The run
 at ``146b180`` had two threads, and the runs at ``08798f4`` had four each, one
 after the other.
@@ -680,6 +678,19 @@ The runs below have no complete layout. ``make pnr`` has not run as a whole.
    glue of ``mk_top``      0       instances and wires only, nothing to place
    ======================  ======  ==================================================================
 
+Detailed routing needs about 0.3 MB per cell (15.4 GB for ``mk_gsi_pass1`` at
+55,678 cells, 21.5 GB for ``mk_guard`` at 69,569 and 23.0 GB for ``mk_pbank``
+at 77,587), so the runs above 40,000 cells must each run alone. Of the whole
+``mk_pbank``, the two first attempts stopped after global routing. The third
+has the mean sums over two clocks, the alpha select one stage earlier, the
+products of ``hinv`` split and the load buses taken from the clamped staging
+values without the mode select, with every port of the unit in its old cycle
+(Merak-TIADC Parameter Bank, section 3). After global routing it missed
+setup by 1.76 ps at one output port, on the path from the input
+``gd_rollback`` through the load select, and it met after detailed routing.
+The whole ``mk_guard`` likewise missed by 0.18 ps after global routing at
+``7ab2cf1`` and met after detailed routing.
+
 The runs below have a layout only under port delays taken from the ideal
 clock edge, so their setup figures of section 7.4 leave out the insertion delay
 of the driving registers on the ports listed. Each must be laid out again under
@@ -701,19 +712,6 @@ its present SDC before its setup figure bounds the paths from those ports.
    ``mk_nlms_loop``        ``fdf5898``  ``m_error``, not run again
    ``mk_gsi_pass2``        ``6e8736c``  bank terms, not run again
    ======================  ===========  ==========================================================
-
-Detailed routing needs about 0.3 MB per cell (15.4 GB for ``mk_gsi_pass1`` at
-55,678 cells, 21.5 GB for ``mk_guard`` at 69,569 and 23.0 GB for ``mk_pbank``
-at 77,587), so the runs above 40,000 cells must each run alone. Of the whole
-``mk_pbank``, the two first attempts stopped after global routing. The third
-has the mean sums over two clocks, the alpha select one stage earlier, the
-products of ``hinv`` split and the load buses taken from the clamped staging
-values without the mode select, with every port of the unit in its old cycle
-(Merak-TIADC Parameter Bank, section 3). After global routing it missed
-setup by 1.76 ps at one output port, on the path from the input
-``gd_rollback`` through the load select, and it met after detailed routing.
-The whole ``mk_guard`` likewise missed by 0.18 ps after global routing at
-``7ab2cf1`` and met after detailed routing.
 
 8. Mutation Testing
 ===================

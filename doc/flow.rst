@@ -350,7 +350,7 @@ listed below with the cells of their synthesis.
    ``mk_axis_out``         ``mk_axis_out``    5,195   100 %   whole unit, five macros, own floorplan
    ``mk_calsched``         ``mk_calsched``    10,000  100 %   whole unit, two macros
    ``mk_ogcorr``           ``mk_ogcorr``      29,157  100 %   whole unit
-   ``mk_regs``             ``mk_regs``        29,496  100 %   whole unit, own floorplan
+   ``mk_regs``             ``mk_regs``        29,224  100 %   whole unit, own floorplan
    ``mk_guard``            ``mk_guard``       64,963  100 %   whole unit
    ``mk_pbank``            ``mk_pbank``       67,222  100 %   whole unit, own floorplan
    ``mk_guard_resid``      ``mk_guard``       5,650   8.9 %   residual outlier test
@@ -427,9 +427,9 @@ slack after global routing (+176.0 ps against +179.9 ps).
 Every layout run takes each port delay from the clock pin of one register of
 the run rather than from the ideal clock edge. In ``mk_top`` the registers on
 the far side of a port hang on the same clock tree as those of the run and are
-clocked about as late (136 ps in ``mk_ingest``, 163 ps in ``mk_ogcorr``, 250 to
-440 ps in ``mk_guard`` and ``mk_pbank``, 166 to 183 ps in ``mk_nlms_loop``, at
-the slow corner). A delay from the ideal edge would leave that insertion delay
+clocked about as late (136 ps in ``mk_ingest``, 163 ps in ``mk_ogcorr``, 235 ps
+in ``mk_regs``, 250 to 440 ps in ``mk_guard`` and ``mk_pbank``, 166 to 183 ps in
+``mk_nlms_loop``, at the slow corner). A delay from the ideal edge would leave that insertion delay
 out of the setup check of every input path, and ask for it as hold buffers on
 every input. Before the clock tree the pin is at the ideal edge. The setup
 check takes the late arrival at the reference pin without reconvergence
@@ -556,10 +556,9 @@ RUN=<run>`` at the commit of its row, and a new run adds its row of
 ``mk_guard`` and ``mk_pbank`` (with the same registers) and those of the two
 Pass 1 runs take every port delay from a register clock pin (section 7.2.1).
 The other rows took some or all port delays from the ideal clock edge (section
-7.5). Slack is taken after routing. The times, with two to eight threads on a shared machine, are upper bounds, and that of
-``mk_regs`` leaves out the metric reports (``SKIP_REPORT_METRICS=1``). The run
-at ``146b180`` had two threads, and the runs at ``08798f4`` had four each, one
-after the other.
+7.5). Slack is taken after routing. The times, with two to eight threads on a
+shared machine, are upper bounds. The run at ``146b180`` had two threads, and
+the runs at ``08798f4`` had four each, one after the other.
 
 .. table:: Layout per run, clock 1875 ps
 
@@ -570,7 +569,7 @@ after the other.
    ``mk_axis_out``         whole, five macros        5,195      8,056   +364.5 ps  +0.1 ps   0    18 min, 4.3 GB       ``08798f4``  met
    ``mk_ogcorr``           whole                     29,157     31,959  +42.9 ps   +39.4 ps  0    23 min, 8.7 GB       ``08798f4``  met
    ``mk_calsched``         whole, two macros         10,000     10,602  +99.4 ps   +13.5 ps  0    28 min, 3.8 GB       ``146b180``  met
-   ``mk_regs``             whole                     29,496     39,227  +279.9 ps  +52.2 ps  0    1 h 20 min, 13.2 GB  ``0952f7e``  met
+   ``mk_regs``             whole                     29,224     38,724  +81.2 ps   +49.6 ps  0    1 h 7 min, 13.2 GB   ``08798f4``  met
    ``mk_guard``            whole                     64,963     69,569  +41.7 ps   +25.2 ps  0    1 h 13 min, 21.5 GB  ``7ab2cf1``  met, second attempt
    ``mk_pbank``            whole                     67,222     77,587  +35.1 ps   +16.2 ps  0    1 h 26 min, 23.0 GB  ``c009974``  met, third attempt
    ``mk_guard_resid``      ``mk_guard``, 8.9 %       5,650      6,311   +72.2 ps   +45.4 ps  0    1 h 1 min, 2.6 GB    ``157ea5c``  met
@@ -597,14 +596,13 @@ in the same work folder, and its time is the sum of its steps. The whole
 peaked at 23.0 GB, more than the 22 GB that the 24 GB machine leaves free, and
 ran with a 12 GB swap file. The least setup slack of ``mk_ogcorr`` is on an
 input path, from the bank select bit ``s_code_tag[1]`` through the gain
-select, the product and the offset sum into ``g_sat[13].scaled[16]``. Three
-rows are of earlier RTL of their module: ``mk_regs`` before the write limits,
+select, the product and the offset sum into ``g_sat[13].scaled[16]``, and
+that of ``mk_regs`` from ``s_apb_paddr[4]`` through the read multiplexer into
+``s_apb_prdata[15]``. Two rows are of earlier RTL of their module:
 ``mk_guard_resid`` before the outlier test on the folded error (``7ab2cf1``)
-and ``mk_gsi_pass1_slot2`` before the register stage on the window select. A
-run of ``mk_regs`` on the write limits was stopped in detailed routing to free
-memory for ``mk_gsi_pass1`` and gave no figure. The first attempts are listed
-further below. The two corners that fail no run are
-given below where reported.
+and ``mk_gsi_pass1_slot2`` before the register stage on the window select.
+The first attempts are listed further below. The two corners that fail no run
+are given below where reported.
 
 .. table:: Setup at the fast corner and hold at the slow corner
 
@@ -615,7 +613,7 @@ given below where reported.
    ``mk_axis_out``         +582.2 ps   +61.7 ps
    ``mk_ogcorr``           +886.3 ps   +89.5 ps
    ``mk_calsched``         +578.7 ps   +24.6 ps
-   ``mk_regs``             +649.9 ps   +68.3 ps
+   ``mk_regs``             +657.7 ps   +103.5 ps
    ``mk_guard``            +600.5 ps   +54.0 ps
    ``mk_pbank``            +336.2 ps   +46.7 ps
    ``mk_guard_resid``      +618.0 ps   +13.0 ps
@@ -701,7 +699,6 @@ its present SDC before its setup figure bounds the paths from those ports.
    ======================  ===========  ==========================================================
    Run                     Commit       Ports timed from the ideal edge, state
    ======================  ===========  ==========================================================
-   ``mk_regs``             ``0952f7e``  every port, to run again
    ``mk_calsched``         ``146b180``  every port, to run again on its new RTL
    ``mk_guard_resid``      ``157ea5c``  every port, not run again
    ``mk_pbank_div``        ``157ea5c``  every port, not run again

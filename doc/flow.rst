@@ -282,8 +282,10 @@ synth-stage-sta``, ``make synth-stage-hold`` and ``make synth-glue-sta`` on
 commit ``d666040`` (same ``rtl/``, ``include/`` and ``syn/``) with every digest
 checked. ``mk_regs`` was synthesized again on its write limits at commit
 ``2ab3d29`` (the ``rtl/`` of ``cd3b016``), ``mk_guard`` at ``7ab2cf1`` and
-``mk_pbank`` at ``c009974`` after their setup fixes, and the stage at
-``19f82e7`` after the register stage on the Pass 1 window select.
+``mk_pbank`` at ``c009974`` after their setup fixes, the stage at
+``19f82e7`` after the register stage on the Pass 1 window select, and
+``mk_calsched`` and ``mk_guard`` at ``b9e73f2`` after the held sequence and
+the fold measure (``NUM_CORES=1``).
 These are the netlists of section 10.4.
 
 .. table:: Netlists of the present RTL, clock 1875 ps
@@ -295,10 +297,10 @@ These are the netlists of section 10.4.
    ``mk_bweq``         ``6e56c4359e``  178,543    +574.9 ps   +36.7 ps              21 min 29 s, 0.9 GB
    ``mk_farrow_est``   ``fad4ba7928``  123,955    +2.5 ps     +36.7 ps              10 min 49 s, 0.6 GB
    ``mk_pbank``        ``3dd631c9dd``  67,222     +428.1 ps   +36.7 ps              about 4 min
-   ``mk_guard``        ``20a59c72e7``  64,963     +149.9 ps   +36.7 ps              about 5 min
+   ``mk_guard``        ``7136a0d7fe``  76,720     +23.3 ps    +36.7 ps              about 4 min
    ``mk_regs``         ``4067d20929``  29,224     +716.0 ps   +47.4 ps              2 min 23 s, 0.3 GB
    ``mk_ogcorr``       ``fec5e422c4``  29,157     +333.8 ps   +48.3 ps              165 s, 0.2 GB
-   ``mk_calsched``     ``a717c0f965``  10,000     +91.3 ps    +1.4 ps               65 s, 0.2 GB
+   ``mk_calsched``     ``036504cfdc``  9,985      +309.2 ps   +1.4 ps               35 s, 0.2 GB
    ``mk_axis_out``     ``2772090bd9``  5,195      +399.4 ps   -1.4 ps, 294 failing  26 s, 0.2 GB
    ``mk_ingest``       ``e8b0749680``  4,678      +1161.3 ps  +36.7 ps              19 s, 0.2 GB
    ``mk_gsi_stage``    ``d167e55736``  1,911,275  +258.0 ps   +36.7 ps              8 min 18 s, 2.2 GB
@@ -557,8 +559,8 @@ RUN=<run>`` at the commit of its row, and a new run adds its row of
 Pass 1 runs take every port delay from a register clock pin (section 7.2.1).
 The other rows took some or all port delays from the ideal clock edge (section
 7.5). Slack is taken after routing. The times, with two to eight threads on a
-shared machine, are upper bounds. The run at ``146b180`` had two threads, and
-the runs at ``08798f4`` had four each, one after the other.
+shared machine, are upper bounds. The runs at ``08798f4`` had four threads
+each, one after the other, and the run at ``02a4d62`` two.
 
 .. table:: Layout per run, clock 1875 ps
 
@@ -568,7 +570,7 @@ the runs at ``08798f4`` had four each, one after the other.
    ``mk_ingest``           whole                     4,678      5,768   +845.5 ps  +28.5 ps  0    15 min, 3.1 GB       ``08798f4``  met
    ``mk_axis_out``         whole, five macros        5,195      8,056   +364.5 ps  +0.1 ps   0    18 min, 4.3 GB       ``08798f4``  met
    ``mk_ogcorr``           whole                     29,157     31,959  +42.9 ps   +39.4 ps  0    23 min, 8.7 GB       ``08798f4``  met
-   ``mk_calsched``         whole, two macros         10,000     10,602  +99.4 ps   +13.5 ps  0    28 min, 3.8 GB       ``146b180``  met
+   ``mk_calsched``         whole, two macros         9,985      10,496  +59.4 ps   +8.9 ps   0    29 min, 3.8 GB       ``02a4d62``  met, second attempt
    ``mk_regs``             whole                     29,224     38,724  +81.2 ps   +49.6 ps  0    1 h 7 min, 13.2 GB   ``08798f4``  met
    ``mk_guard``            whole                     64,963     69,569  +41.7 ps   +25.2 ps  0    1 h 13 min, 21.5 GB  ``7ab2cf1``  met, second attempt
    ``mk_pbank``            whole                     67,222     77,587  +35.1 ps   +16.2 ps  0    1 h 26 min, 23.0 GB  ``c009974``  met, third attempt
@@ -598,9 +600,15 @@ ran with a 12 GB swap file. The least setup slack of ``mk_ogcorr`` is on an
 input path, from the bank select bit ``s_code_tag[1]`` through the gain
 select, the product and the offset sum into ``g_sat[13].scaled[16]``, and
 that of ``mk_regs`` from ``s_apb_paddr[4]`` through the read multiplexer into
-``s_apb_prdata[15]``. Two rows are of earlier RTL of their module:
+``s_apb_prdata[15]``. The run of ``mk_calsched`` is of the RTL that holds
+the sequence in a lead decrease, with a hold repair margin of 15 ps
+(``syn/pnr/mk_calsched.mk``), because its first attempt missed hold at the
+write-address pins of a delay line macro by 5.8 ps. Two rows are of earlier
+RTL of their module:
 ``mk_guard_resid`` before the outlier test on the folded error (``7ab2cf1``)
 and ``mk_gsi_pass1_slot2`` before the register stage on the window select.
+The whole ``mk_guard`` is of its RTL before the fold measure of the
+out-of-band monitor (section 7.5).
 The first attempts are listed further below. The two corners that fail no run
 are given below where reported.
 
@@ -612,7 +620,7 @@ are given below where reported.
    ``mk_ingest``           +1098.6 ps  +61.3 ps
    ``mk_axis_out``         +582.2 ps   +61.7 ps
    ``mk_ogcorr``           +886.3 ps   +89.5 ps
-   ``mk_calsched``         +578.7 ps   +24.6 ps
+   ``mk_calsched``         +604.2 ps   +67.4 ps
    ``mk_regs``             +657.7 ps   +103.5 ps
    ``mk_guard``            +600.5 ps   +54.0 ps
    ``mk_pbank``            +336.2 ps   +46.7 ps
@@ -658,6 +666,9 @@ stopped again with ``DRT-0255`` on 4 nets at the flipped macro.
                                                      ``target_reg`` through the mean sums
    ``mk_pbank``, second      ``c96fdbe``             run to global routing only, setup -0.53 ps at 2 output ports fed from
                                                      ``cfg_mode`` through the load select
+   ``mk_calsched``, first    ``7bb152b``             hold -5.8 ps at 3 write-address pins of ``u_line.g_tile[1].u_macro``
+                                                     with no repair margin, setup +49.9 ps, 0 DRC, 10,497 cells, 28 min,
+                                                     4.7 GB
    ========================  ======================  =========================================================================
 
 7.5 Not Laid Out
@@ -670,8 +681,10 @@ The runs below have no complete layout. ``make pnr`` has not run as a whole.
    ======================  ======  ==================================================================
    Run                     Cells   State
    ======================  ======  ==================================================================
-   ``mk_guard_wdog``       13,574  no result of the second attempt, laid out inside the whole ``mk_guard``
-   ``mk_guard_oob``        45,109  not run, laid out inside the whole ``mk_guard``
+   ``mk_guard``            76,720  not run on the RTL with the fold measure of the out-of-band monitor,
+                                   above the 70,000 cells of a whole-unit run (section 7.1)
+   ``mk_guard_wdog``       13,574  no result of the second attempt
+   ``mk_guard_oob``        45,109  not run (cells before the fold measure)
    ``mk_gsi_agsi``         96,707  not run, above the memory of detailed routing here
    glue of ``mk_top``      0       instances and wires only, nothing to place
    ======================  ======  ==================================================================
@@ -699,7 +712,6 @@ its present SDC before its setup figure bounds the paths from those ports.
    ======================  ===========  ==========================================================
    Run                     Commit       Ports timed from the ideal edge, state
    ======================  ===========  ==========================================================
-   ``mk_calsched``         ``146b180``  every port, to run again on its new RTL
    ``mk_guard_resid``      ``157ea5c``  every port, not run again
    ``mk_pbank_div``        ``157ea5c``  every port, not run again
    ``mk_gsi_agsi_slot1``   ``157ea5c``  every port, not run again
@@ -892,7 +904,7 @@ is that of Verilator.
                                                                                                ``a717c0f965``, ``2772090bd9``
    ``mk_ogcorr+mk_regs``                       58,653   3.3 GB  four exact        ``d666040``  ``fec5e422c4``, ``46ca5c70a4``
    ``mk_regs``                                 29,224   2.8 GB  four exact        ``2ab3d29``  ``4067d20929``
-   ``mk_guard``                                64,963   3.5 GB  four exact        ``7ab2cf1``  ``20a59c72e7``
+   ``mk_calsched+mk_guard``                    86,705   3.9 GB  four exact        ``b9e73f2``  ``036504cfdc``, ``7136a0d7fe``
    ``mk_pbank``                                67,222   3.4 GB  four exact        ``c009974``  ``3dd631c9dd``
    ``mk_farrow_est``                           123,955  5.1 GB  four, soak exact  ``d666040``  ``fad4ba7928``
    ``mk_bweq``                                 178,543  6.3 GB  four, soak exact  ``d666040``  ``6e56c4359e``
@@ -905,7 +917,8 @@ is that of Verilator.
    ``stage.pass2``                             94,155   4.4 GB  two exact         ``d666040``  stage ``c36e7e5343``
    ==========================================  =======  ======  ================  ===========  ==========================================
 
-The RTL of ``0952f7e`` is that of ``de623b8``. The aGSI and Pass 2 modules,
+The RTL of ``0952f7e`` is that of ``de623b8``. The first entry ran with the
+``mk_calsched`` netlist before the held sequence (``a717c0f965``). The aGSI and Pass 2 modules,
 whose RTL did not change with the register stage on the Pass 1 window select,
 ran on the stage netlist before it (``c36e7e5343``) and not on
 ``d167e55736``. ``irq`` is high in 2,089 of the 2,455 cycles of
@@ -922,11 +935,11 @@ netlists take no held valid, ran before it.
    Netlist             Reset flops  Cycles  Run at              Resets of one and four edges
    ==================  ===========  ======  ==================  ============================================================
    ``mk_ingest``       158          1,024   ``d6e63f4``         passed, 3 and 12 hold samples
-   ``mk_calsched``     272          1,024   ``d6e63f4``         passed
+   ``mk_calsched``     261          1,024   ``b9e73f2``         passed
    ``mk_axis_out``     68           1,024   ``d6e63f4``         passed
    ``mk_ogcorr``       88           512     ``14a9fe4``         passed, 3 and 6 hold samples
    ``mk_regs``         998          2,048   ``2ab3d29``         passed, 362 and 354 APB reads checked
-   ``mk_guard``        493          2,048   ``a8c39e2``         passed, 2 and 8 hold samples
+   ``mk_guard``        565          2,048   ``b9e73f2``         passed, 2 and 8 hold samples
    ``mk_farrow_est``   26           1,024   ``d6e63f4``         passed, 5 and 8 hold samples
    ``mk_nlms``         101          1,024   ``d6e63f4``         passed, 1 and 4 hold samples
    ``mk_pbank``        5,855        2,048   ``c009974``         passed

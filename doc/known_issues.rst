@@ -230,8 +230,11 @@ are reported without failing it. The open items are listed in the table.
        one slot, Pass 1 slots 0 and 2 and one Pass 2 lane (9.0 % of
        ``mk_pbank``, 6.6 % of ``mk_farrow_est``, 8.5 % and 18.6 % of
        ``mk_nlms``, 6.9 % of ``mk_bweq``, 0.6 %, 2.7 %, 2.0 % and 2.8 % of the
-       stage). The layouts of ``mk_guard_resid`` and Pass 1 slot 2 are of
-       earlier RTL of their module. ``make pnr`` has not run
+       stage). The layouts of ``mk_guard_resid``, Pass 1 slot 2 and the whole
+       ``mk_guard`` are of earlier RTL of their module. With the fold measure
+       of the out-of-band monitor ``mk_guard`` synthesizes to 76,720 cells,
+       above the 70,000 of a whole-unit run and about 25 GB of detailed
+       routing, and the present ``mk_guard`` has no layout. ``make pnr`` has not run
        as a whole, only each of its runs on its own. The runs of
        ``mk_guard_wdog`` and ``mk_guard_oob`` alone have no result, and these
        modules are laid out inside the whole ``mk_guard``. aGSI at three slots
@@ -243,14 +246,12 @@ are reported without failing it. The open items are listed in the table.
      - Every layout run now takes its port delays from a register clock pin
        of the run, because the registers on the far side of a port are
        clocked as late as those of the run (Merak-TIADC Build and Check
-       Flow, section 7.2.1). The layouts of ``mk_calsched``,
-       ``mk_guard_resid``, ``mk_pbank_div``, ``mk_gsi_agsi`` at one slot,
+       Flow, section 7.2.1). The layouts of ``mk_guard_resid``, ``mk_pbank_div``, ``mk_gsi_agsi`` at one slot,
        ``mk_bweq_lane``, ``mk_cos_lookup`` and ``mk_nlms_norm`` took every
        port delay from the ideal edge, and those of ``mk_nlms_loop`` and the
        Pass 2 lane took ``m_error`` and the bank terms from it, so their
        setup slack leaves out the insertion delay of the driving registers on
-       those ports (section 7.5). None of them has been laid out again, and
-       ``mk_calsched`` waits for its new RTL.
+       those ports (section 7.5). None of them has been laid out again.
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit

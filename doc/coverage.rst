@@ -79,8 +79,9 @@ not matter because the table is not counted.
 ==========
 
 The figures below were measured on seed 1 by ``make coverage`` from the runs
-of ``make test`` on a fresh clone, over 20 unit runs and 47 top-level tests.
-The 13 known failures of ``dv/known_failures.txt`` are merged like every
+of ``make test`` in ``.ci/run`` on a fresh clone of ``c71eb6f``, over 24 unit
+runs and 82 top-level tests. The 14 known failures of ``dv/known_failures.txt``
+are merged like every
 other run. ``mk_ram_1r1w.v`` and ``mk_top.v`` hold no procedural block and
 give no point.
 
@@ -94,21 +95,21 @@ give no point.
      - Branch coverage
      - Excluded points
    * - ``mk_axis_out.v``
-     - 11/11
+     - 12/12
      - 100.0%
-     - 20/20
+     - 26/26
      - 100.0%
      - 0
    * - ``mk_bweq.v``
-     - 24/24
+     - 7/7
      - 100.0%
-     - 17/17
+     - 10/10
      - 100.0%
-     - 6
+     - 12
    * - ``mk_calsched.v``
-     - 8/8
+     - 11/11
      - 100.0%
-     - 58/58
+     - 60/60
      - 100.0%
      - 2
    * - ``mk_cos_lookup.v``
@@ -120,9 +121,9 @@ give no point.
    * - ``mk_farrow_est.v``
      - 43/43
      - 100.0%
-     - 33/34
-     - 97.1%
-     - 0
+     - 33/33
+     - 100.0%
+     - 1
    * - ``mk_gsi_agsi.v``
      - 13/13
      - 100.0%
@@ -136,7 +137,7 @@ give no point.
      - 100.0%
      - 8
    * - ``mk_gsi_pass1.v``
-     - 3/3
+     - 4/4
      - 100.0%
      - 2/2
      - 100.0%
@@ -158,7 +159,7 @@ give no point.
      - 100.0%
      - 6/6
      - 100.0%
-     - 51
+     - 52
    * - ``mk_guard.v``
      - 9/9
      - 100.0%
@@ -166,22 +167,22 @@ give no point.
      - 100.0%
      - 0
    * - ``mk_guard_oob.v``
-     - 16/16
+     - 27/27
      - 100.0%
-     - 10/10
+     - 16/16
      - 100.0%
      - 3
    * - ``mk_guard_resid.v``
      - 20/20
      - 100.0%
-     - 15/16
-     - 93.8%
+     - 16/16
+     - 100.0%
      - 0
    * - ``mk_guard_wdog.v``
      - 17/17
      - 100.0%
-     - 29/30
-     - 96.7%
+     - 30/30
+     - 100.0%
      - 0
    * - ``mk_ingest.v``
      - 12/12
@@ -192,19 +193,25 @@ give no point.
    * - ``mk_nlms.v``
      - 40/40
      - 100.0%
-     - 36/36
+     - 34/34
      - 100.0%
      - 0
    * - ``mk_nlms_loop.v``
-     - 15/15
+     - 9/9
      - 100.0%
-     - 2/2
+     - 6/6
      - 100.0%
      - 0
    * - ``mk_nlms_norm.v``
-     - 14/14
+     - 20/20
      - 100.0%
-     - 4/4
+     - 6/6
+     - 100.0%
+     - 0
+   * - ``mk_nlms_power.v``
+     - 3/3
+     - 100.0%
+     - 0/0
      - 100.0%
      - 0
    * - ``mk_ogcorr.v``
@@ -214,9 +221,9 @@ give no point.
      - 100.0%
      - 0
    * - ``mk_pbank.v``
-     - 38/38
+     - 39/39
      - 100.0%
-     - 60/60
+     - 78/78
      - 100.0%
      - 0
    * - ``mk_pbank_div.v``
@@ -226,23 +233,23 @@ give no point.
      - 100.0%
      - 0
    * - ``mk_recip.v``
-     - 10/10
+     - 9/9
      - 100.0%
      - 0/0
      - 100.0%
      - 2
    * - ``mk_regs.v``
-     - 74/74
+     - 55/55
      - 100.0%
-     - 78/78
+     - 62/62
      - 100.0%
      - 0
    * - Total
-     - 410/410
+     - 393/393
      - 100.0%
-     - 448/451
-     - 99.3%
-     - 108
+     - 463/463
+     - 100.0%
+     - 116
 
 The saturation of the consecutive-outlier count of ``mk_guard_resid.v``
 (line 181) is hit by ``branch_outlier_run``, and the saturation of the step

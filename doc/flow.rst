@@ -755,9 +755,9 @@ because at ``-O0`` its runs took 5 to 11 times longer.
 
 The runs of ``.ci/run`` are given below, each on a fresh clone with an empty
 ``HOME`` on a shared machine, so the times are upper bounds (two-core runs
-pinned with ``taskset -c 0,1``). Every check passed in every run, with the 13
-known failures counted as expected, 8 formal runs, 33 mutants killed and 100 %
-of lines and branches.
+pinned with ``taskset -c 0,1``). Every check passed in every run, with the
+known failures of its commit (13, and 14 from ``c71eb6f``) counted as
+expected, 8 formal runs, 33 mutants killed and 100 % of lines and branches.
 
 .. table:: Whole CI runs, .ci/run
 
@@ -771,6 +771,7 @@ of lines and branches.
    ``ae9f49f``  6      23 min (1,408 s)  82         not given        3,259 s user, 220 s system, 3.3 GB
    ``bdda73b``  8      17 min (1,039 s)  83         974 s            2,410 s user, 165 s system
    ``a8c39e2``  2      28 min (1,704 s)  86         not given        not given
+   ``c71eb6f``  8      20 min (1,197 s)  108        1,089 s          2,867 s user, 189 s system
    ===========  =====  ================  =========  ===============  ==================================
 
 The RTL of ``0952f7e`` and ``7fbdee1`` is that of ``de623b8``, and ``make ci``

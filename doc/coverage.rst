@@ -492,5 +492,5 @@ The exclusions in force are listed below.
      - elaboration-time constant function
    * - ``mk_farrow_est.v``
      - ``/if \(sum\[ACC_W-1:GE_W\+18\] ==/@else``
-     - sum |C_l| is at most 7.62 for every committed table, so |GR_l| and |GI_l| stay below 2^21 and the 22-bit saturation never acts
+     - the sum of the magnitudes of ``C_l`` is at most 7.62 for every committed table, so the magnitudes of ``GR_l`` and ``GI_l`` stay below 2^21 and the 22-bit saturation never acts
 

@@ -1340,7 +1340,9 @@ that the same flow command prints for ``print-WC_LIB_FILES``::
 
 The memory limit is raised because the flow counts the quarter-wave cosine
 table of mk_cos_lookup as a memory, although it is mapped to gates. The
-results are listed below. A negative slack is a timing failure.
+results, those of the netlists of the present RTL in the Merak-TIADC Build
+and Check Flow, section 6.6, are listed below. A negative slack is a timing
+failure.
 
 .. list-table:: Synthesis results at the slow corner, 1875 ps
    :header-rows: 1
@@ -1350,9 +1352,9 @@ results are listed below. A negative slack is a timing failure.
      - Worst slack
      - Worst path
    * - mk_guard
-     - 64,963
-     - +149.9 ps
-     - a pair register of ``u_oob`` to its product register
+     - 76,720
+     - +23.3 ps
+     - ``cfg_outlier_mult[2]`` to ``u_resid.thr_reg[26]``
    * - mk_farrow_est
      - 123,955
      - +2.5 ps
@@ -1363,24 +1365,27 @@ results are listed below. A negative slack is a timing failure.
      - ``g_slot[0].u_loop/g_param[2].step_low_5_reg[17]`` to
        ``phi_reg[1][14]``
 
-The mk_guard row comes from ``make synth-unit UNIT=mk_guard`` with the
-residual test, acquisition, watchdog and out-of-band monitor
-(``mk_guard_resid``, ``mk_guard_wdog``, ``mk_guard_oob``), with the 10 %
-input budget of ``syn/constraint.sdc`` on ``nl_test_lane`` and
-``nl_test_error``, which leave mk_nlms registers. It also meets hold at the
-fast (BC) corner.
-In mk_farrow_est the products ``G_l*ac`` and ``G_l*as`` are split at bit 11
-of ``ac`` and ``as`` into two products of at most 22 x 12 bits, which are
-added in the rounding of ``u_l``, and no endpoint fails. Its worst path runs
+The mk_guard row comes from ``make synth-unit UNIT=mk_guard`` at commit
+``b9e73f2`` with the residual test, acquisition, watchdog and out-of-band
+monitor with its fold measure (``mk_guard_resid``, ``mk_guard_wdog``,
+``mk_guard_oob``), with the 10 % input budget of ``syn/constraint.sdc`` on
+``nl_test_lane`` and ``nl_test_error``, which leave mk_nlms registers. It
+also meets hold at the fast (BC) corner, with a worst slack of +36.7 ps.
+
+The mk_farrow_est row comes from ``make synth-unit UNIT=mk_farrow_est`` at
+commit ``0952f7e``. In mk_farrow_est the products ``G_l*ac`` and ``G_l*as``
+are split at bit 11 of ``ac`` and ``as`` into two products of at most
+22 x 12 bits, which are added in the rounding of ``u_l``, and no endpoint
+fails. Its worst path runs
 from the pass control through the operand select of the shared multipliers of
 slot 0. The netlist also meets hold at the fast (BC) corner, with a worst
 slack of +36.7 ps.
 
-The mk_nlms row comes from ``make synth-unit UNIT=mk_nlms`` with the 10 %
-input budget on the ``fe_*`` ports, which leave mk_farrow_est registers. No
-endpoint fails at the slow corner, and hold is met at the fast (BC) corner
-with a worst slack of +36.7 ps. The run took 43 minutes and 1.1 GB. The worst
-paths run through the clamped adds of the loop (into the state registers and
+The mk_nlms row comes from ``make synth-unit UNIT=mk_nlms`` at commit
+``0952f7e`` with the 10 % input budget on the ``fe_*`` ports, which leave
+mk_farrow_est registers. No endpoint fails at the slow corner, and hold is
+met at the fast (BC) corner with a worst slack of +36.7 ps. The worst paths
+run through the clamped adds of the loop (into the state registers and
 ``inc_clamp``), and every other endpoint keeps at least +339.6 ps.
 mk_nlms_norm and mk_nlms_loop carry the ``keep_hierarchy`` attribute, so each
 slot datapath is mapped on its own. A schedule that read the normalization

@@ -162,11 +162,12 @@ The instants form one sequence, starting at sample 0 of cycle 0 and
 advancing by the Msigma in force. A new Msigma takes effect at the next block
 on the inject timeline. The next instant after a change is the first sample of
 that block or later that lies at least the new Msigma after the last instant.
-An instant falls away, without moving the sequence, while calibration is off
-or while a lead change drains. A lead change suppresses injection for the old
-lead's number of clocks, then clears the delay line and continues with the new
-lead. A ``LEAD`` value written during a drain is taken when the drain ends,
-and starts a second drain if it differs from the lead just taken.
+While calibration is off or a lead change drains, instants are not injected,
+but the sequence still advances over them. Only the held clocks of a lead
+decrease, described below, stop it. A lead change suppresses injection for
+the old lead's number of clocks, then clears the delay line and continues with
+the new lead. A ``LEAD`` value written during a drain is taken when the drain
+ends, and starts a second drain if it differs from the lead just taken.
 
 A lead decrease by ``D`` clocks holds the sequence in the first ``D`` clocks
 of its drain. A held clock has no instant and takes no new Msigma, and the
@@ -354,8 +355,10 @@ The per-beat flags are listed below.
    * - 35
      - out of band
      - the out-of-band flag of the Estimator specification, section 7.8,
-       when the block left the equalizer (high-pass power or rebuilt reserved
-       power above ``OOB_THRESH``)
+       when the block left the equalizer. With ``OOB_THRESH`` nonzero it is
+       set by high-pass power above ``OOB_THRESH``, or by rebuilt reserved
+       samples whose mean power is above ``OOB_THRESH`` and above four times
+       that of the observed samples.
    * - 36
      - rollback
      - a watchdog rollback load was in progress when the block left stage 1

@@ -43,6 +43,8 @@ The model is split into the modules listed below.
      - mk_pbank requests, commit schedule, divider and derived terms
    * - ``fixed_estimator.py``
      - mk_guard qualification, Farrow pass, reference terms, NLMS and LMS loop
+   * - ``fixed_guard.py``
+     - mk_guard outlier test, acquisition, watchdog, out-of-band monitor
    * - ``fixed_regs.py``
      - mk_regs register map, access rules, counters and interrupt status
    * - ``fixed_top.py``
@@ -70,9 +72,10 @@ hexadecimal and are ordered by cycle, and within a cycle as ``B``, ``I``,
 line, an APB access during reset and a divider or reciprocal input outside
 its specified range stop the replay with an error.
 
-The guard functions that the Estimator specification lists as not built
-(outlier test, acquisition, out-of-band monitor, watchdog) are not modelled,
-and their flags, counters and status bits read zero, as specified.
+The guard functions (outlier test, acquisition, watchdog and out-of-band
+monitor with its fold measure) are modelled in ``fixed_guard.py``. The
+monitor can also record ``FOLD`` and its four accumulators in every cycle (the
+fold trace), which the checks of section 3 use.
 
 3. Checks
 =========

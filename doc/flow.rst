@@ -574,9 +574,9 @@ each, one after the other, and the run at ``02a4d62`` two.
    ``mk_regs``             whole                     29,224     38,724  +81.2 ps   +49.6 ps  0    1 h 7 min, 13.2 GB   ``08798f4``  met
    ``mk_guard``            whole                     64,963     69,569  +41.7 ps   +25.2 ps  0    1 h 13 min, 21.5 GB  ``7ab2cf1``  met, second attempt
    ``mk_pbank``            whole                     67,222     77,587  +35.1 ps   +16.2 ps  0    1 h 26 min, 23.0 GB  ``c009974``  met, third attempt
-   ``mk_guard_resid``      ``mk_guard``, 8.9 %       5,650      6,311   +72.2 ps   +45.4 ps  0    1 h 1 min, 2.6 GB    ``157ea5c``  met
-   ``mk_pbank_div``        ``mk_pbank``, 9.0 %       6,047      7,478   +688.0 ps  +28.5 ps  0    1 h 29 min, 3.2 GB   ``157ea5c``  met
-   ``mk_gsi_agsi_slot1``   ``mk_gsi_stage``, 0.6 %   11,549     11,904  +158.0 ps  +32.0 ps  0    1 h 50 min, 3.9 GB   ``157ea5c``  met
+   ``mk_guard_resid``      ``mk_guard``, 8.9 %       5,650      6,311   +72.2 ps   +45.4 ps  0    1 h 1 min, 2.6 GB    ``10af748``  met, RTL of ``157ea5c``
+   ``mk_pbank_div``        ``mk_pbank``, 9.0 %       6,047      7,478   +688.0 ps  +28.5 ps  0    1 h 29 min, 3.2 GB   ``10af748``  met, RTL of ``157ea5c``
+   ``mk_gsi_agsi_slot1``   ``mk_gsi_stage``, 0.6 %   11,549     11,904  +158.0 ps  +32.0 ps  0    1 h 50 min, 3.9 GB   ``10af748``  met, RTL of ``157ea5c``
    ``mk_bweq_lane``        ``mk_bweq``, 6.9 %        12,372     13,083  +81.1 ps   +60.7 ps  0    2 h 50 min, 4.4 GB   ``0d1668a``  met
    ``mk_cos_lookup``       ``mk_farrow_est``, 6.6 %  8,162      8,392   +119.0 ps  +95.6 ps  0    30 min, 4.8 GB       ``0952f7e``  met
    ``mk_nlms_loop``        ``mk_nlms``, 8.5 %        24,780     25,556  +96.9 ps   +23.9 ps  0    1 h 20 min, 7.3 GB   ``fdf5898``  met, second attempt
@@ -712,9 +712,9 @@ its present SDC before its setup figure bounds the paths from those ports.
    ======================  ===========  ==========================================================
    Run                     Commit       Ports timed from the ideal edge, state
    ======================  ===========  ==========================================================
-   ``mk_guard_resid``      ``157ea5c``  every port, not run again
-   ``mk_pbank_div``        ``157ea5c``  every port, not run again
-   ``mk_gsi_agsi_slot1``   ``157ea5c``  every port, not run again
+   ``mk_guard_resid``      ``10af748``  every port, not run again, RTL of ``157ea5c``
+   ``mk_pbank_div``        ``10af748``  every port, not run again, RTL of ``157ea5c``
+   ``mk_gsi_agsi_slot1``   ``10af748``  every port, not run again, RTL of ``157ea5c``
    ``mk_bweq_lane``        ``0d1668a``  every port, not run again
    ``mk_cos_lookup``       ``0952f7e``  every port, not run again
    ``mk_nlms_norm``        ``0952f7e``  every port, not run again

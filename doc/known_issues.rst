@@ -223,16 +223,20 @@ are reported without failing it. The open items are listed in the table.
        and taken as active high, because neither the Liberty nor the LEF
        view of the platform states its polarity.
    * - Layout covers part of the design
-     - Seventeen runs meet every layout check (Merak-TIADC Build and Check
-       Flow, section 7.4): ``mk_ingest``, ``mk_axis_out``, ``mk_ogcorr``,
-       ``mk_regs``, ``mk_calsched``, ``mk_guard`` and ``mk_pbank`` whole, and
+     - Seventeen runs met every layout check in force when they ran
+       (Merak-TIADC Build and Check Flow, section 7.4): ``mk_ingest``,
+       ``mk_axis_out``, ``mk_ogcorr``, ``mk_regs``, ``mk_calsched``,
+       ``mk_guard`` and ``mk_pbank`` whole, and
        ``mk_guard_resid``, ``mk_pbank_div``, ``mk_cos_lookup``,
        ``mk_nlms_loop``, ``mk_nlms_norm``, ``mk_bweq_lane``, ``mk_gsi_agsi`` at
        one slot, Pass 1 slots 0 and 2 and one Pass 2 lane (9.0 % of
        ``mk_pbank``, 6.6 % of ``mk_farrow_est``, 8.5 % and 18.6 % of
        ``mk_nlms``, 6.9 % of ``mk_bweq``, 0.6 %, 2.7 %, 2.0 % and 2.8 % of the
-       stage). The layouts of ``mk_guard_resid``, Pass 1 slot 2 and the whole
-       ``mk_guard`` are of earlier RTL of their module. With the fold measure
+       stage). Eight of the module runs, listed in the next entry, took port
+       delays from the ideal clock edge and would fail the present check of
+       ``scripts/pnr_table.py`` (section 7.3). The layouts of
+       ``mk_guard_resid``, Pass 1 slot 2 and the whole ``mk_guard`` are of
+       earlier RTL of their module. With the fold measure
        of the out-of-band monitor ``mk_guard`` synthesizes to 76,720 cells,
        above the 70,000 of a whole-unit run and about 25 GB of detailed
        routing, and the present ``mk_guard`` has no layout. ``make pnr`` has not run

@@ -252,8 +252,8 @@ give no point.
      - 116
 
 The saturation of the consecutive-outlier count of ``mk_guard_resid.v``
-(line 181) is hit by ``branch_outlier_run``, and the saturation of the step
-backoff of ``mk_guard_wdog.v`` (line 135) by ``branch_backoff``. The
+(line 192) is hit by ``branch_outlier_run``, and the saturation of the step
+backoff of ``mk_guard_wdog.v`` (line 138) by ``branch_backoff``. The
 subfilter response saturation of ``mk_farrow_est.v`` (line 199) cannot act,
 because ``sum |C_l|`` is at most 7.62 for every committed table, and it is
 excluded.
@@ -279,8 +279,11 @@ Cover points written as SVA ``cover property`` or as covergroups would be
 read from the coverage data, because ``get_coverage()`` returns 0 under
 Verilator. The design has none at present, and the report says so.
 
-Every cover point of the plan was hit, as listed below. The settings point
-was also hit with iteration count 7, which acts as 6.
+In the run of section 3 at ``c71eb6f``, over 82 top-level tests, every cover
+point of the plan was hit, as listed below. A point hit by more than six tests
+is given with the number of tests. The point ``Msigma change from M, block
+residue r`` was hit with 146 pairs of values, and the settings point was also
+hit with iteration count 7, which acts as 6.
 
 .. list-table:: Test plan cover points
    :header-rows: 1
@@ -289,62 +292,68 @@ was also hit with iteration count 7, which acts as 6.
      - Count
      - Hit by
    * - three reserved lanes in one block
-     - 38443
-     - 47 tests
+     - 106,013
+     - 82 tests
    * - reserved lane 15 and a reserved lane in the next block
-     - 26265
-     - 47 tests
+     - 60,417
+     - 82 tests
    * - Msigma change from M, block residue r
-     - 287
-     - 24 tests
+     - 405
+     - 28 tests
+   * - sequence held by a lead decrease
+     - 225
+     - ``lead_decrease_busy``, ``lead_decrease_data``,
+       ``lead_decrease_data_m7``, ``msigma_sweep``, ``soak``, ``soak_seed2``
    * - overflow, FIFO full with no acceptance
-     - 3
-     - ``backpressure``
+     - 99
+     - ``backpressure``, ``soak``, ``soak_seed2``
    * - discard with a backlog, running
-     - 1
-     - ``backpressure``
+     - 49
+     - ``backpressure``, ``soak``, ``soak_seed2``
    * - discard with a backlog, stalled
-     - 1
-     - ``backpressure``
+     - 43
+     - ``apb_read_timing``, ``backpressure``, ``soak``, ``soak_seed2``
    * - beat accepted at the fixed latency
-     - 227906
-     - 47 tests
+     - 442,253
+     - 82 tests
    * - reset with beats held
-     - 94
-     - 22 tests
+     - 161
+     - 26 tests
    * - reset with an APB transfer started
-     - 1
-     - ``reset_traffic``
+     - 6
+     - ``reset_traffic``, ``soak``, ``soak_seed2``
    * - APB access phase in cycle 0 after reset
-     - 1
-     - ``reset_traffic``
+     - 6
+     - ``reset_traffic``, ``soak``, ``soak_seed2``
    * - commit with blocks in flight
-     - 12
-     - ``bank_commit``, ``lane15_lane0``, ``lane_delay``, ``msigma_sweep``, ``smoke``
+     - 363
+     - 17 tests
    * - commit request inside the hold-off
-     - 1
-     - ``bank_commit``
+     - 283
+     - ``bank_commit``, ``soak``, ``soak_seed2``
    * - over-range on a reserved sample
-     - 1
-     - ``ovr_reserved``
+     - 15
+     - ``ovr_reserved``, ``soak``, ``soak_seed2``
    * - reserved sample in an invalid block
-     - 179
-     - ``backpressure``, ``guard_reacquire``, ``valid_gap``
+     - 946
+     - ``backpressure``, ``guard_reacquire``, ``ref_band``, ``soak``,
+       ``soak_seed2``, ``valid_gap``
    * - iterations i, form f, model m
-     - 245267
-     - 47 tests
+     - 493,095
+     - 82 tests
    * - guard event reject on a beat
-     - 1253
-     - ``guard_drift``, ``guard_reacquire``, ``ovr_reserved``, ``sign_check``, ``target3_robustness``
+     - 6,515
+     - 14 tests
    * - guard event out of band on a beat
-     - 1107
-     - ``guard_oob_startup``, ``target3_robustness``
+     - 15,674
+     - 16 tests
    * - guard event rollback on a beat
-     - 54
-     - ``guard_divergence``, ``guard_rollback``, ``guard_rollback_trim``
+     - 269
+     - ``branch_backoff``, ``guard_divergence``, ``guard_rollback``,
+       ``guard_rollback_trim``, ``soak``, ``soak_seed2``
    * - guard event acquisition on a beat
-     - 193756
-     - 47 tests
+     - 376,725
+     - 82 tests
    * - guard acquisition exit after reset
      - 1
      - ``guard_startup``
@@ -359,8 +368,9 @@ was also hit with iteration count 7, which acts as 6.
      - ``guard_oob_startup``
    * - guard out-of-band flag by the fold measure
      - 6
-     - ``guard_oob_band``, ``guard_oob_band_gsi``, ``guard_oob_band_099``,
-       ``guard_oob_band_099_gsi``, ``guard_oob_band_low``, ``guard_oob_band_090``
+     - ``guard_oob_band``, ``guard_oob_band_090``, ``guard_oob_band_099``,
+       ``guard_oob_band_099_gsi``, ``guard_oob_band_gsi``,
+       ``guard_oob_band_low``
    * - guard rollback with updates in flight
      - 1
      - ``guard_rollback``
@@ -374,8 +384,14 @@ was also hit with iteration count 7, which acts as 6.
      - 1
      - ``guard_divergence``
    * - guard clean windows under drift
+     - 2
+     - ``guard_drift``, ``guard_drift_noise``
+   * - guard consecutive-outlier count held at 255
      - 1
-     - ``guard_drift``
+     - ``branch_outlier_run``
+   * - guard step backoff held at 7
+     - 3
+     - ``branch_backoff``
 
 5. Exclusions
 =============

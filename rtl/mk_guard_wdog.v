@@ -89,8 +89,8 @@ module mk_guard_wdog (
 
   assign armed = !acq && (cfg_mode == MODE_AUTO) && !entry &&
       (cfg_wdog_mult != {MULT_W{1'b0}}) && (cfg_wdog_window != {WINDOW_W{1'b0}});
-  // A window lowered below the running count ends at once.
-  assign window_last = armed && !first_reg && (count_reg >= cfg_wdog_window - 1'b1);
+  // Counted from 1 for a single compare. A lowered window ends at once.
+  assign window_last = armed && !first_reg && (count_reg >= cfg_wdog_window);
 
   // No decision in the cycle of a rollback load, so two loads never meet.
   assign window_end = window_last && !freeze_reg;
@@ -109,17 +109,17 @@ module mk_guard_wdog (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_reg <= {WINDOW_W{1'b0}};
+      count_reg <= {{WINDOW_W - 1{1'b0}}, 1'b1};
       first_reg <= 1'b1;
       floor_reg <= {LEVEL_W{1'b0}};
     end else if (!armed) begin
-      count_reg <= {WINDOW_W{1'b0}};
+      count_reg <= {{WINDOW_W - 1{1'b0}}, 1'b1};
       first_reg <= 1'b1;
     end else if (first_reg) begin
       first_reg <= 1'b0;
       floor_reg <= residual;
     end else begin
-      count_reg <= window_last ? {WINDOW_W{1'b0}} : count_reg + 1'b1;
+      count_reg <= window_last ? {{WINDOW_W - 1{1'b0}}, 1'b1} : count_reg + 1'b1;
       if (clean_end) begin
         floor_reg <= (residual <= floor_reg) ? residual : floor_rise;
       end

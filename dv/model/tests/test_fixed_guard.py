@@ -452,21 +452,21 @@ TONE_BLOCKS = 700
 RUN_IN_BLOCKS = 200
 
 
-class ToneRun:
+class MonitorRun:
     """Zero bank from reset, CTRL freeze, OOB_THRESH 0x4E20, 100 blocks of
-    zero input, then every lane at round(amp*2048*cos(w*n + 0.3))."""
+    zero input, then blocks of the codes of source(n), full scale 1."""
 
-    def __init__(self, w, amp=0.3, ctrl=CTRL_FREEZE_AGSI, msigma=7):
+    def __init__(self, source, ctrl=CTRL_FREEZE_AGSI, msigma=7, blocks=TONE_BLOCKS):
+        self.blocks = blocks
         timeline = Timeline()
         writes = [(REG_MSIGMA, msigma), (REG_TRIM_AMP, 0), (REG_CTRL, ctrl),
                   (REG_OOB_THRESH, 0x4E20), (REG_IRQ_ENABLE, 1 << 4)]
-        for block in range(QUIET_BLOCKS + TONE_BLOCKS):
+        for block in range(QUIET_BLOCKS + blocks):
             if block < len(writes):
                 timeline.write(*writes[block])
             codes = None
             if block >= QUIET_BLOCKS:
-                n = 16 * block + np.arange(16)
-                codes = np.round(amp * 2048 * np.cos(w * n + 0.3)).astype(np.int64)
+                codes = to_codes(source(16 * block + np.arange(16)))
             timeline.port(codes=codes)
         timeline.read_idle((COUNTERS["oob"], REG_STATUS, REG_IRQ_STATUS, REG_OOB_POWER))
         for _ in range(120):
@@ -479,12 +479,27 @@ class ToneRun:
         self.beats = {int(line.split()[1]) - 107: int(line.split()[3], 16)
                       for line in lines if line[0] == "B"}
         self.fold = self.top.fold_trace["fold"]
+        self.acc = self.top.fold_trace["acc"]
 
     def tail_flags(self):
-        """Out-of-band flags of the beats after the tone has run in."""
+        """Out-of-band flags of the beats after the input has run in."""
         first = QUIET_BLOCKS + RUN_IN_BLOCKS
         return [self.beats[block] >> 35 & 1
-                for block in range(first, QUIET_BLOCKS + TONE_BLOCKS)]
+                for block in range(first, QUIET_BLOCKS + self.blocks)]
+
+    def fold_ratio(self):
+        """Mean power of the rebuilt reserved samples over that of the
+        observed ones, from the accumulators at the end of the input."""
+        a_res, a_obs, c_res, c_obs = (int(value) for value in
+                                      self.acc[QUIET_BLOCKS + self.blocks - 10])
+        return a_res * c_obs / (a_obs * c_res)
+
+
+class ToneRun(MonitorRun):
+    """Every lane at round(amp*2048*cos(w*n + 0.3)) after the quiet blocks."""
+
+    def __init__(self, w, amp=0.3, ctrl=CTRL_FREEZE_AGSI, msigma=7, blocks=TONE_BLOCKS):
+        super().__init__(lambda n: amp * np.cos(w * n + 0.3), ctrl, msigma, blocks)
 
 
 @pytest.mark.parametrize("ctrl", [CTRL_FREEZE_AGSI, CTRL_FREEZE_GSI], ids=["agsi", "gsi"])
@@ -504,6 +519,83 @@ def test_fold_flags_low_amplitude_tone():
     run = ToneRun(0.95 * np.pi, amp=0.1)
     assert run.power < 0x4E20
     assert all(run.tail_flags()) and run.status >> 10 & 1
+
+
+# Band edge, tones of 0.3. The monitor flags from 0.83 pi at any iteration
+# count and Msigma. Below that the transition band of LPF_W leaves too little
+# high-pass power and too little fold.
+EDGE_TURNS = (0.83, 0.84, 0.86, 0.88, 0.90, 0.91, 0.92, 0.94, 0.96, 0.98, 0.99, 1.0)
+EDGE_BLOCKS = 400
+
+
+def ctrl_freeze(iterations):
+    return MODE_FREEZE | (1 << 3) | (iterations << 4)
+
+
+@pytest.mark.parametrize("msigma", [7, 9, 11, 63])
+@pytest.mark.parametrize("iterations", [0, 1, 3, 6])
+def test_band_edge_tones_flagged(iterations, msigma):
+    missed = {}
+    for turns in EDGE_TURNS:
+        run = ToneRun(turns * np.pi, ctrl=ctrl_freeze(iterations), msigma=msigma,
+                      blocks=EDGE_BLOCKS)
+        flags = run.tail_flags()
+        if not all(flags) or not run.status >> 10 & 1:
+            missed[turns] = len(flags) - sum(flags)
+    assert not missed
+
+
+@pytest.mark.parametrize("turns, amp", [(0.82, 0.3), (0.83, 0.1)])
+def test_tone_just_above_band_unflagged(turns, amp):
+    run = ToneRun(turns * np.pi, amp=amp)
+    assert not any(run.tail_flags())
+    assert not run.status >> 10 & 1
+    assert 0 < run.power < 0x4E20
+    assert run.fold_ratio() < 1
+
+
+@pytest.mark.parametrize("turns, amp", [(0.825, 0.3), (0.835, 0.1)])
+def test_tone_at_band_edge_flagged(turns, amp):
+    run = ToneRun(turns * np.pi, amp=amp)
+    assert all(run.tail_flags()) and run.status >> 10 & 1
+    assert run.power > 0x4E20
+
+
+def test_band_edge_tone_chatters_at_msigma_63():
+    run = ToneRun(0.825 * np.pi, ctrl=ctrl_freeze(6), msigma=63)
+    flags = run.tail_flags()
+    assert 0 < sum(flags) < len(flags)
+
+
+# Offsets and no other input, at Msigma 7 with six aGSI iterations
+def offsets(pattern, size):
+    if pattern == "pi":
+        return size * (-1.0) ** np.arange(16)
+    return size * dm.PAPER_ALPHA / np.abs(dm.PAPER_ALPHA).max()
+
+
+def offset_source(pattern, size, peak=None):
+    alpha = offsets(pattern, size)
+    signal = dm.ten_tone(peak) if peak else None
+    return lambda n: alpha[n % 16] + (signal.at(n) if signal else 0.0)
+
+
+@pytest.mark.parametrize("pattern", ["pi", "paper"])
+@pytest.mark.parametrize("size", [0.02, 0.05, 0.1])
+def test_offsets_alone_flagged_by_fold(pattern, size):
+    run = MonitorRun(offset_source(pattern, size), blocks=EDGE_BLOCKS)
+    assert run.power <= 5
+    assert all(run.tail_flags()) and run.status >> 10 & 1
+    assert run.fold_ratio() > 4
+
+
+@pytest.mark.parametrize("pattern", ["pi", "paper"])
+@pytest.mark.parametrize("size", [0.02, 0.05])
+def test_offsets_under_ten_tones_unflagged(pattern, size):
+    run = MonitorRun(offset_source(pattern, size, peak=0.95), blocks=EDGE_BLOCKS)
+    assert run.power < 0x4E20
+    assert not any(run.tail_flags()) and not run.status >> 10 & 1
+    assert run.fold_ratio() < 4
 
 
 @pytest.mark.parametrize("turns", [0.3, 0.7])

@@ -770,15 +770,15 @@ def robustness(run_dir, meta, obs, traces):
         elif kind == "tone":
             begin, end = int(begin, 16) // 16, (int(end, 16) - 1) // 16
             inside = range(begin + OOB_RISE_BLOCKS, end + 1)
-            missed = [b for b in inside if not (tuser.get(b, 0) >> TUSER_OOB) & 1]
+            unflagged = [b for b in inside if not (tuser.get(b, 0) >> TUSER_OOB) & 1]
             outside = [b for b in range(first, last) if (tuser.get(b, 0) >> TUSER_OOB) & 1
                        and not any(low <= b <= high for low, high in spans)]
-            print(f"target 3: tone at block {begin}: {len(inside) - len(missed)} of "
+            print(f"target 3: tone at block {begin}: {len(inside) - len(unflagged)} of "
                   f"{len(inside)} beats flagged out of band, {len(outside)} flagged beats "
                   "away from the events")
-            if missed or outside:
-                failures.append(f"out-of-band flag missed on {len(missed)} tone beats, set on "
-                                f"{len(outside)} other beats")
+            if unflagged or outside:
+                failures.append(f"out-of-band flag missed on {len(unflagged)} tone beats, set "
+                                f"on {len(outside)} other beats")
 
     divergences = sum(1 for window in trace["windows"] if window[3])
     print(f"target 3: {len(trace['windows'])} watchdog windows, {divergences} divergences, "

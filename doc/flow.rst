@@ -117,10 +117,13 @@ below.
 
 The target figures of exit 3 are the SNDR within 1 dB of the double-precision
 model (targets 1 and 3), the interleave spur below -80 dBFS (target 1), the
-parameter move of at most 1e-3 (target 3) and the mean-square parameter error
-below 1e-6. A noted miss counts only when every error of the testbench is a
-noted miss and its note in ``meta.txt`` is at or above 1e-6, and the test then
-fails with the kind ``target``. Known failures are listed in
+parameter move of at most 1e-3 (target 3), the mean-square parameter error
+below 1e-6, and the out-of-band flag of a tone above the band on every beat
+after its run-in and in ``STATUS``, ``CNT_OOB``, ``IRQ_STATUS`` and ``irq``
+(``guard_oob_band*``). A noted miss counts only when every error of the
+testbench is a noted miss and its note in ``meta.txt`` is at or above its
+limit (1e-6 for the error, one beat or indication left clear for the tone),
+and the test then fails with the kind ``target``. Known failures are listed in
 ``dv/known_failures.txt`` with their reasons and still run. ``make test``
 reports them by the rule below.
 

@@ -66,7 +66,7 @@ FFT_POINTS = 65536
 EVENT_SAMPLES = {"burst": 1000, "tone": 5000}
 REPLACED_SHARE = 0.01
 # Figures the testbench measures and notes in meta.txt, with their limits
-FIGURE_NOTES = {"target2": 1e-6, "convergence": 1e-6}
+FIGURE_NOTES = {"target2": 1e-6, "convergence": 1e-6, "oob_missed": 1}
 TARGET_EXIT = 3
 
 

@@ -275,14 +275,21 @@ endtask
 // Design review R10: large offsets at start-up are out of band, and the
 // estimator still converges
 // -----------------------------------------------------------------------------
+// Offsets of 0.1 at k/16 of the sample rate, with k from +offset_step=
+// (7 by default, an image at 0.875 pi, and 8 for a pattern alternating at pi)
 task automatic test_guard_oob_startup();
   longint seen_at, count;
   bit [31:0] status;
+  int step = 7;
+  void'($value$plusargs("offset_step=%d", step));
   env.budget = 4500;
   env.conv.paper_vectors();
-  // Offsets with an image at 0.875 pi. An offset pattern alternating at pi
-  // reads below the threshold at the monitor.
-  foreach (env.conv.alpha[k]) env.conv.alpha[k] += 0.1 * $cos(2.0 * PI * 7.0 * real'(k) / 16.0);
+  // With the reserved samples rebuilt, a pattern at pi leaves almost no
+  // power after the monitor's high-pass filter, so only the fold measure
+  // can flag it.
+  foreach (env.conv.alpha[k])
+  env.conv.alpha[k] += 0.1 * $cos(2.0 * PI * real'(step) * real'(k) / 16.0);
+  $display("start-up: offsets of 0.1 at %0d/16 of the sample rate", step);
   // A lower input keeps the converter out of clipping with the larger offsets
   env.conv.multitone(0.7);
   start();

@@ -168,9 +168,13 @@ endtask
 // -----------------------------------------------------------------------------
 // The parameter moves, the outlier accounting and the flags on the beats are
 // measured by check.py against the model's record of every update.
+// +steady_mu= (hexadecimal) writes the steady-state step of target 1 at its
+// clock after acquisition, ahead of the events.
 task automatic test_target3_robustness();
-  longint burst_at[2], tone_at, rejected_start, rejected_end, count;
+  longint burst_at[2], tone_at, rejected_start, rejected_end, count, settled_at;
   bit [31:0] status;
+  bit [31:0] steady_mu = 0;
+  void'($value$plusargs("steady_mu=%h", steady_mu));
   env.budget = 9000;
   env.conv.paper_vectors();
   env.conv.multitone(0.95);
@@ -180,7 +184,13 @@ task automatic test_target3_robustness();
   setup_reference(7);
   apb_write(REG_COMMIT_INTERVAL, 128);
   apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
-  tick(2500);
+  settled_at = env.cycle + 2500;
+  if (steady_mu != 0) begin
+    wait_cycle(env.reset_end + TARGET1_ACQUIRE);
+    apb_write(REG_MU, steady_mu);
+    $display("target 3: MU %.4f from clock %0d", real'(steady_mu) / 65536.0, TARGET1_ACQUIRE);
+  end
+  tick(int'(settled_at - env.cycle));
   expect_acquisition(0, "target 3 after convergence");
 
   env.rec.note($sformatf("reference_state %0h", env.cycle));

@@ -200,12 +200,12 @@ them.
      - medium
      - The out-of-band monitor flags, counts and interrupts but never gates
        updates.
-     - ``top.guard_oob_startup`` (start-up flagged out of band and still
-       converging), ``top.target3_robustness`` and
+     - ``top.guard_oob_startup`` and ``top.guard_oob_startup_pi`` (start-up
+       offsets with an image at 0.875 pi or alternating at pi, flagged out of
+       band and still converging), ``top.target3_robustness`` and
        ``top.target3_robustness_seed2``, ``top.target3_robustness_seed3`` and
-       ``top.target3_robustness_seed4`` (the 0.85 pi tone).
-       Offsets alone barely register at the monitor, so the start-up test
-       uses an offset pattern at 0.875 pi (known issue).
+       ``top.target3_robustness_seed4`` (the 0.85 pi tone). Small offsets
+       under a full-scale input are not flagged (known issue).
    * - R11
      - The cell estimate was several times too low, and one full stage needs
        more memory to lay out than the machine has.

@@ -999,8 +999,10 @@ the estimate running at the steady-state step, whatever ``COMMIT_INTERVAL``
 holds. The step of 0.125 leaves about a third of the offset error of
 ``MU`` 1.0, and a step of 0.25 leaves less margin to the target. The figures
 of the three steps are given in the Merak-TIADC Verification Plan, section 5.
-Target 3 and the guard settings of section 7.10 are measured at ``MU`` 1.0,
-and the steady-state step has not been run with them.
+Target 3 with the guard settings of section 7.10 is met both at ``MU`` 1.0
+and with the steady-state step from clock 1,200 in auto mode, where the
+largest parameter move falls to about 30 % of that at ``MU`` 1.0
+(Merak-TIADC Verification Plan, section 5).
 
 8. Outputs
 ==========

@@ -58,8 +58,8 @@ are reported without failing it. The open items are listed in the table.
        section 7.10) from a clean sample, so it is accepted without the
        reject flag. ``check.py`` allows this only outside acquisition and at
        or below the threshold in force, and counts such codes. None occurred
-       in the four seeds of ``top.target3_robustness*`` (86, 98, 102 and 87
-       replaced, all rejected).
+       in the eight runs of ``top.target3_robustness*``, in which the four
+       seeds replace 86, 98, 102 and 87 codes at either step, all rejected.
    * - A clipping burst has no flag of its own
      - The specification flags the over-range lanes of a burst (clipped) and
        the reserved samples near them (reject), not the burst itself. With
@@ -70,13 +70,15 @@ are reported without failing it. The open items are listed in the table.
        about 30% margin
      - With 0.14 LSB rms of noise the estimator's own jitter takes a
        parameter up to 5.5e-4 from its mean before any event, and the
-       largest move over the four seeds of ``top.target3_robustness*`` is
-       6.9e-4 (seed 4). Measured from the state of one cycle it reaches
-       8.6e-4. In the model a step of 0.5 halves the jitter.
+       largest move over the four seeds of ``top.target3_robustness`` and
+       ``top.target3_robustness_seed*`` is 6.9e-4 (seed 4). Measured from
+       the state of one cycle it reaches 8.6e-4. At the steady-state step of
+       0.125 from clock 1,200 the largest move over the same seeds is 2.3e-4
+       (``make test T='top.target3_robustness_steady*'``).
    * - The double-precision reference follows the bank cadence
      - With thermal noise a reference frozen at the first block of the window
-       moves between 57.36 and 58.57 dB over the target 3 seeds, and seed 3
-       misses it by 1.15 dB. ``check.py`` compares with the model's estimate
+       moves between 57.36 and 58.57 dB over the target 3 seeds at ``MU``
+       1.0, and seed 3 misses it by 1.15 dB. ``check.py`` compares with the model's estimate
        taken every ``COMMIT_INTERVAL`` cycles (worst gap 0.37 dB) and prints
        both.
    * - The spur figure printed for ``target3_robustness`` is not meaningful
@@ -108,20 +110,37 @@ are reported without failing it. The open items are listed in the table.
        (Merak-TIADC Estimator, section 10.3). ``MU`` is refused from 2 on,
        so a smaller LMS step that still breaks the bound is not caught in
        acquisition, and outside it only by the watchdog.
-   * - Uncorrected offsets alone barely register at the out-of-band monitor
-     - An offset pattern alternating at pi reads about 100 on ``OOB_POWER``
-       against a threshold of 20,000, so the start-up reading of design
-       review finding R10 does not hold at this monitor.
-       ``top.guard_oob_startup`` uses an offset pattern at 0.875 pi.
+   * - Small offsets under a full-scale input are not flagged out of band
+     - With a zero bank, the estimator frozen, Msigma 7 and ``OOB_THRESH``
+       0x4E20, offsets alone of 0.02 to 0.1 of full scale, alternating at pi
+       or in the method paper's pattern, read 5 or less on ``OOB_POWER``,
+       and the fold measure flags every beat and sets ``STATUS`` bit 10. With
+       the ten tones of target 1 at 0.95 of full scale added, offsets of 0.02
+       and 0.05 in either pattern are not flagged, because the tones raise
+       the power of the observed samples more than the folded offsets raise
+       that of the rebuilt reserved ones (``make test T=model``,
+       ``dv/model/tests/test_fixed_guard.py``). The start-up reading of
+       design review finding R10 therefore holds only for offsets that are
+       large against the input. Offsets of 0.1 added to the method paper's
+       vectors under ten tones at 0.7 are flagged at start-up, both with an
+       image at 0.875 pi and alternating at pi, and the estimator still
+       converges (``make test T='top.guard_oob_startup*'``).
    * - The out-of-band monitor misses tones just above 0.8 pi
-     - The high-pass response is below 2e-4 up to 0.8 pi and rises through the
-       transition band, and the fold measure sees less reserved than observed
-       power there. At ``OOB_THRESH`` 0x4E20 a tone of amplitude 0.3 at 0.82 pi
-       reads 10,178 on ``OOB_POWER`` and is not flagged, and at amplitude 0.1
-       nothing below about 0.835 pi is flagged (``top.guard_oob_band*`` and the
-       model tests of ``dv/model/tests/test_fixed_guard.py``). From 0.825 pi to
-       pi the model flags every tone of amplitude 0.3 with 0, 1, 3 or 6
-       iterations and at Msigma 7, 9, 11 and 63.
+     - A tone of 0.3 at 0.82 pi reads 12,151 on ``OOB_POWER`` against
+       ``OOB_THRESH`` 0x4E20 (20,000), and none of the 668 beats after its
+       run-in is flagged (``make test T=top.guard_oob_band_082``, a known
+       failure whose run equals the model). The high-pass response is still
+       low there, in the transition band between 0.8 pi and 0.85 pi
+       (Merak-TIADC Estimator, section 7.8), and so little of the tone folds
+       onto the reserved instants that the rebuilt reserved samples carry
+       less mean power than the observed ones, against the four times that
+       the fold measure needs. In the model a tone of 0.3 is flagged on every
+       beat after its run-in from 0.83 pi to pi at 0, 1, 3 and 6 iterations
+       and Msigma 7, 9, 11 and 63, and at 0.825 pi at Msigma 7 with six
+       iterations. With six iterations at Msigma 63 a tone at 0.825 pi is
+       flagged on part of its beats only, and at amplitude 0.1 a tone at
+       0.83 pi is not flagged and one at 0.835 pi is (``make test T=model``,
+       ``dv/model/tests/test_fixed_guard.py``).
    * - The fold measure also flags some in-band signals
      - Above about 0.914 pi at Msigma 7 (0.978 pi at Msigma 9) the observed
        samples of a tone are exactly those of an in-band signal, so the

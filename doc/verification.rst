@@ -374,11 +374,18 @@ checks. Each is also compared with the bit-accurate model.
      - target 2: live state read after 20,000 sample periods
    * - ``target3_robustness``, ``target3_robustness_seed2`` to
        ``target3_robustness_seed4``
-     - noisy plant at seeds 1 to 4, converged as target 1, then 1% of
-       reserved samples replaced by random codes, two 1,000-sample clipping
-       bursts and a 5,000-sample tone at ``0.85*pi``
+     - plant and input of target 1 at seeds 1 to 4, the guard settings of
+       the Merak-TIADC Estimator, section 7.10, auto mode at ``MU`` 1.0 for
+       2,500 clocks, then 1% of reserved samples replaced by random codes,
+       two 1,000-sample clipping bursts and a 5,000-sample tone at
+       ``0.85*pi``
      - target 3: parameters within 1e-3, events flagged and counted, SNDR
        outside the events by ``check.py``
+   * - ``target3_robustness_steady``, ``target3_robustness_steady_seed2``
+       to ``target3_robustness_steady_seed4``
+     - as ``target3_robustness``, with ``MU`` 0.125 from clock 1,200, the
+       steady-state step of the Estimator specification, section 7.11
+     - as ``target3_robustness``
    * - ``target4_latency``
      - every combination of parameter control, model, form and iteration
        count under traffic
@@ -388,19 +395,21 @@ checks. Each is also compared with the bit-accurate model.
        model change
      - acquisition entered and left, no rollback, live state converged after
        each start
-   * - ``guard_oob_startup``
-     - large offsets alternating at 0.875 pi from reset
+   * - ``guard_oob_startup``, ``guard_oob_startup_pi``
+     - offsets of 0.1 added to the method paper's vectors, with an image at
+       0.875 pi (alternating at pi for ``_pi``), ten tones at 0.7, from reset
      - out-of-band flag at start-up, convergence, flag cleared afterwards
    * - ``guard_oob_band``, ``guard_oob_band_gsi``, ``guard_oob_band_099``,
        ``guard_oob_band_099_gsi``, ``guard_oob_band_low``,
-       ``guard_oob_band_085``, ``guard_oob_band_090``
+       ``guard_oob_band_085``, ``guard_oob_band_090``,
+       ``guard_oob_band_082``
      - ideal plant, zero bank, freeze with six aGSI or GSI iterations,
        Msigma 7, ``TRIM_AMP`` 0, ``OOB_THRESH`` 0x4E20, 100 clocks of zero
        input, then 700 clocks of a tone of 0.3 (0.1 for ``_low``) at 0.95 pi,
-       0.99 pi, 0.85 pi or 0.90 pi on every lane
+       0.99 pi, 0.85 pi, 0.90 pi or 0.82 pi on every lane
      - TUSER bit 35 on every beat from 32 blocks into the tone, ``STATUS``
        bit 10 while it runs, ``CNT_OOB`` above 0, ``IRQ_STATUS`` bit 4 and
-       ``irq``
+       ``irq``; a miss is a target figure
    * - ``guard_oob_inband``, ``guard_oob_inband_multitone``
      - settings of ``guard_oob_band`` with a tone of 0.3 at 0.3 pi, or the
        ten tones of target 1 at a peak of 0.95
@@ -574,7 +583,8 @@ follows.
      - ``target2_convergence`` (timing model), ``est_m7_band_high``
        (bandwidth model)
    * - Target 3, robustness
-     - ``target3_robustness``
+     - ``target3_robustness``, ``target3_robustness_steady`` (steady-state
+       step)
    * - Target 4, latency
      - ``target4_latency``
 
@@ -610,7 +620,7 @@ below.
    * - R3, guard locking the estimator out
      - ``guard_startup``
    * - R10, out-of-band monitor gating updates
-     - ``guard_oob_startup``, ``target3_robustness``
+     - ``guard_oob_startup``, ``guard_oob_startup_pi``, ``target3_robustness``
    * - R15, rollback of mean-removed parameters
      - ``guard_rollback_trim``
    * - R16, outlier gate locking out calibration
@@ -745,6 +755,24 @@ that the tests measure.
      - 6.91e-4; 87 replaced (0.93 %), 86 as outliers and 1 for over-range in
        a burst, all flagged; 2 of 9,490 clean; 57.71 dB against 57.65 dB
      - as above
+   * - ``target3_robustness_steady`` (seed 1)
+     - ``MU`` 0.125 from clock 1,200: largest move 1.72e-4; 86 replaced
+       (0.92 %), all rejected with the reject flag; 0 of 9,490 clean
+       rejected; bursts as ``target3_robustness``; the tone flagged on 305 of
+       305 beats; 59.47 dB against 59.60 dB
+     - as above
+   * - ``target3_robustness_steady_seed2``
+     - 2.35e-4; 98 replaced (1.05 %), all rejected; 0 of 9,478 clean;
+       59.39 dB against 59.52 dB
+     - as above
+   * - ``target3_robustness_steady_seed3``
+     - 1.80e-4; 102 replaced (1.09 %), all rejected; 0 of 9,474 clean;
+       59.32 dB against 59.49 dB
+     - as above
+   * - ``target3_robustness_steady_seed4``
+     - 1.89e-4; 87 replaced (0.93 %), 86 as outliers and 1 for over-range in
+       a burst, all flagged; 0 of 9,490 clean; 59.40 dB against 59.56 dB
+     - as above
    * - ``target4_latency``
      - 1,620 beats at 107 cycles over 112 mode settings
      - fixed, at most 120
@@ -876,9 +904,13 @@ document.
 The ``est_m7_band`` rows come from ``make test T='top.est_m7_band*'`` at
 commit ``25ed74c``, 25 s of run time each after the build.
 
-The target 3 rows come from ``make test T='top.target3_robustness*'`` with
+The target 3 rows at ``MU`` 1.0 come from
+``make test T='top.target3_robustness top.target3_robustness_seed*'`` with
 the replacements limited to the measurement window and the flag checks of
-section 1.3, on unchanged RTL. The table was first taken before the read data of the setup-phase cycle and
+section 1.3, on unchanged RTL. The ``target3_robustness_steady`` rows come
+from ``make test T='top.target3_robustness_steady*'`` at commit ``05f9ed2``,
+where ``make test T='top.target3_robustness*'`` printed the figures of the
+``MU`` 1.0 rows again. The table was first taken before the read data of the setup-phase cycle and
 the reference configuration error were added. The ``.ci/run`` of commit
 ``0952f7e`` (RTL as at ``de623b8``, two cores, Merak-TIADC Build and Check
 Flow, section 9.1) ran every test with ``irq`` compared in every cycle and

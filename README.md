@@ -130,7 +130,8 @@ their figures were not recorded. The full tables are in the Merak-TIADC Verifica
 | Target 1, accuracy | SNDR within 1 dB of the double-precision model on the same 12-bit samples, every interleave spur below -80 dBFS | one committed bank, after acquisition at `MU` 1.0 and `MU` 0.125 from clock 1,200 (Estimator specification, section 7.11), eight noise seeds and one auto run: SNDR 59.17 to 59.52 dB against 59.35 to 59.68 dB, worst spur -89.4 dBFS, plant noise 0.14 LSB rms | `make test T='top.target1*'` | `ff90b4f` |
 | Target 2, convergence, timing model | parameter MSE below 1e-6 within 20,000 sample periods counted from cycle 0 after reset, mean of 32 seeds | alpha 8.0e-9, beta 4.0e-8, phi 2.5e-8 at `REF_FREQ` 0x3400_0000 | `make test T=top.target2_convergence` | `fae8569` |
 | Target 2, convergence, bandwidth model | as above | alpha 2.1e-8, beta 1.4e-7, phi 1.2e-7 at the recommended `REF_FREQ` 0x6400_0000; missed at 0x3400_0000 with alpha 1.7e-7, beta 2.9e-6, phi 5.5e-6 (known failure); noisy plant, 20,000 samples from cycle 0 after reset | `make test T=top.est_m7_band_high`, `make test T=top.est_m7_band` | `25ed74c` |
-| Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB | four seeds, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected and flagged | `make test T='top.target3_robustness*'` | `0952f7e`, `7fbdee1` |
+| Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB | four seeds, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected and flagged | `make test T='top.target3_robustness top.target3_robustness_seed*'` | `0952f7e`, `7fbdee1` |
+| Target 3, robustness, steady-state step | as above | `MU` 0.125 from clock 1,200 (Estimator specification, section 7.11), four seeds, largest move 2.35e-4 (seed 2), worst SNDR 59.32 dB against 59.49 dB (seed 3), every replaced sample rejected and flagged | `make test T='top.target3_robustness_steady*'` | `05f9ed2` |
 | Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode, readable | 107 cycles for 1,620 beats over 112 mode settings, `LATENCY` reads 107 | `make test T=top.target4_latency` | `0952f7e`, `7fbdee1` |
 | Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every top-level test | `make test` | `c71eb6f` |
 | Block-parallel form | convergence shown against a double-precision model | two-pass aGSI-Q with the committed tables 60.9 dB against 61.1 dB for the sequential aGSI in the target 1 case, largest shortfall 0.4 dB | `make study` | `5b19c63` |
@@ -158,9 +159,11 @@ their figures were not recorded. The full tables are in the Merak-TIADC Verifica
 ## 5. Known Issues
 
 Every open item is listed with its reason in the Merak-TIADC Known Issues.
-The 14 known failures of `make test` are thirteen estimator runs at Msigma 63
+The 15 known failures of `make test` are thirteen estimator runs at Msigma 63
 or in the bandwidth model and one LMS run at the step size of the method
-paper, which miss the target 2 figure while their output equals the model.
+paper, which miss the target 2 figure while their output equals the model,
+and `top.guard_oob_band_082`, a tone at 0.82 pi that the out-of-band monitor
+does not flag.
 In the bandwidth model target 2 is met only at its own reference frequency.
 The layouts of section 4 that are of earlier RTL or have no run, the CI time against
 its half-hour aim and the gate-level runs, which cover the design one part at

@@ -1352,9 +1352,9 @@ failure.
      - Worst slack
      - Worst path
    * - mk_guard
-     - 76,720
-     - +23.3 ps
-     - ``cfg_outlier_mult[2]`` to ``u_resid.thr_reg[26]``
+     - 76,647
+     - -39.6 ps
+     - ``u_oob.reserved_count_reg[4]`` to ``u_oob.ratio_reg``
    * - mk_farrow_est
      - 123,955
      - +2.5 ps
@@ -1366,11 +1366,13 @@ failure.
        ``phi_reg[1][14]``
 
 The mk_guard row comes from ``make synth-unit UNIT=mk_guard`` at commit
-``b9e73f2`` with the residual test, acquisition, watchdog and out-of-band
+``fa552b0`` with the residual test, acquisition, watchdog and out-of-band
 monitor with its fold measure (``mk_guard_resid``, ``mk_guard_wdog``,
 ``mk_guard_oob``), with the 10 % input budget of ``syn/constraint.sdc`` on
-``nl_test_lane`` and ``nl_test_error``, which leave mk_nlms registers. It
-also meets hold at the fast (BC) corner, with a worst slack of +36.7 ps.
+``nl_test_lane`` and ``nl_test_error``, which leave mk_nlms registers. Setup
+fails at 5 endpoints in the out-of-band monitor (``ratio_reg`` and two tap
+products) and in the mean of the residual test, none of them on a watchdog
+path. The fast (BC) corner meets hold with a worst slack of +36.7 ps.
 
 The mk_farrow_est row comes from ``make synth-unit UNIT=mk_farrow_est`` at
 commit ``0952f7e``. In mk_farrow_est the products ``G_l*ac`` and ``G_l*as``

@@ -283,9 +283,9 @@ commit ``d666040`` (same ``rtl/``, ``include/`` and ``syn/``) with every digest
 checked. ``mk_regs`` was synthesized again on its write limits at commit
 ``2ab3d29`` (the ``rtl/`` of ``cd3b016``), ``mk_guard`` at ``7ab2cf1`` and
 ``mk_pbank`` at ``c009974`` after their setup fixes, the stage at
-``19f82e7`` after the register stage on the Pass 1 window select, and
-``mk_calsched`` and ``mk_guard`` at ``b9e73f2`` after the held sequence and
-the fold measure (``NUM_CORES=1``).
+``19f82e7`` after the register stage on the Pass 1 window select,
+``mk_calsched`` at ``b9e73f2`` after the held sequence, and ``mk_guard`` at
+``fa552b0`` after the watchdog window count from 1 (both ``NUM_CORES=1``).
 These are the netlists of section 10.4.
 
 .. table:: Netlists of the present RTL, clock 1875 ps
@@ -297,7 +297,7 @@ These are the netlists of section 10.4.
    ``mk_bweq``         ``6e56c4359e``  178,543    +574.9 ps   +36.7 ps              21 min 29 s, 0.9 GB
    ``mk_farrow_est``   ``fad4ba7928``  123,955    +2.5 ps     +36.7 ps              10 min 49 s, 0.6 GB
    ``mk_pbank``        ``3dd631c9dd``  67,222     +428.1 ps   +36.7 ps              about 4 min
-   ``mk_guard``        ``7136a0d7fe``  76,720     +23.3 ps    +36.7 ps              about 4 min
+   ``mk_guard``        ``36cd6a1271``  76,647     -39.6 ps    +36.7 ps              3 min 37 s, 0.5 GB
    ``mk_regs``         ``4067d20929``  29,224     +716.0 ps   +47.4 ps              2 min 23 s, 0.3 GB
    ``mk_ogcorr``       ``fec5e422c4``  29,157     +333.8 ps   +48.3 ps              165 s, 0.2 GB
    ``mk_calsched``     ``036504cfdc``  9,985      +309.2 ps   +1.4 ps               35 s, 0.2 GB
@@ -309,7 +309,11 @@ These are the netlists of section 10.4.
 
 Every netlist meets both checks, except the hold of ``mk_axis_out`` at its
 macro write pins, where with ideal clocks a flop that drives a macro pin is 1
-to 2 ps short of the 50 ps macro hold. The stage netlist keeps aGSI
+to 2 ps short of the 50 ps macro hold, and the setup of ``mk_guard``. That
+netlist misses at 5 endpoints, by 39.6 ps at ``u_oob.ratio_reg``, 19.3 ps at
+``u_resid.mean_reg`` and 15.4 ps at the tap products of ``u_oob``. None of
+these paths passes through the watchdog, and the netlist of ``b9e73f2``
+(``7136a0d7fe``, +23.3 ps) met on all of them. The stage netlist keeps aGSI
 (171,978 cells), Pass 1 slots 0, 1 and 2 (79,079, 83,403 and 69,561), one
 Pass 2 lane (92,935) and its own module (20,294). It was timed by ``make
 synth-stage-sta`` and ``make synth-stage-hold``. Every kept module meets
@@ -906,6 +910,7 @@ is that of Verilator.
    ``mk_ogcorr+mk_regs``                       58,653   3.3 GB  four exact        ``d666040``  ``fec5e422c4``, ``46ca5c70a4``
    ``mk_regs``                                 29,224   2.8 GB  four exact        ``2ab3d29``  ``4067d20929``
    ``mk_calsched+mk_guard``                    86,705   3.9 GB  four exact        ``b9e73f2``  ``036504cfdc``, ``7136a0d7fe``
+   ``mk_guard``                                76,647   3.7 GB  four exact        ``fa552b0``  ``36cd6a1271``
    ``mk_pbank``                                67,222   3.4 GB  four exact        ``c009974``  ``3dd631c9dd``
    ``mk_farrow_est``                           123,955  5.1 GB  four, soak exact  ``d666040``  ``fad4ba7928``
    ``mk_bweq``                                 178,543  6.3 GB  four, soak exact  ``d666040``  ``6e56c4359e``
@@ -919,7 +924,9 @@ is that of Verilator.
    ==========================================  =======  ======  ================  ===========  ==========================================
 
 The RTL of ``0952f7e`` is that of ``de623b8``. The first entry ran with the
-``mk_calsched`` netlist before the held sequence (``a717c0f965``). The aGSI and Pass 2 modules,
+``mk_calsched`` netlist before the held sequence (``a717c0f965``), and the
+``mk_calsched+mk_guard`` entry with the ``mk_guard`` netlist before the
+watchdog window count from 1 (``7136a0d7fe``). The aGSI and Pass 2 modules,
 whose RTL did not change with the register stage on the Pass 1 window select,
 ran on the stage netlist before it (``c36e7e5343``) and not on
 ``d167e55736``. ``irq`` is high in 2,089 of the 2,455 cycles of
@@ -940,7 +947,7 @@ netlists take no held valid, ran before it.
    ``mk_axis_out``     68           1,024   ``d6e63f4``         passed
    ``mk_ogcorr``       88           512     ``14a9fe4``         passed, 3 and 6 hold samples
    ``mk_regs``         998          2,048   ``2ab3d29``         passed, 362 and 354 APB reads checked
-   ``mk_guard``        565          2,048   ``b9e73f2``         passed, 2 and 8 hold samples
+   ``mk_guard``        564          2,048   ``fa552b0``         passed, 2 and 8 hold samples
    ``mk_farrow_est``   26           1,024   ``d6e63f4``         passed, 5 and 8 hold samples
    ``mk_nlms``         101          1,024   ``d6e63f4``         passed, 1 and 4 hold samples
    ``mk_pbank``        5,855        2,048   ``c009974``         passed

@@ -345,7 +345,9 @@ the machine is limited by its cell count, not its threads.
 
 The units of up to 70,000 cells are laid out whole (``PNR_WHOLE`` of
 ``syn/pnr.mk``), counted by ``make synth-unit`` (section 6.6), and the larger
-units as modules (section 7.2). The config ``syn/pnr/<run>.mk`` of every run
+units as modules (section 7.2). ``mk_guard`` at 76,647 cells is also laid out
+whole, and its detailed routing peaks at 23.2 GB, so it needs a swap file on
+a 24 GB machine. The config ``syn/pnr/<run>.mk`` of every run
 sets ``PNR_UNIT``, ``PNR_UNIT_CELLS`` and ``PNR_COPIES``, from which the share of
 a module run is taken against the unit count of section 6.5. The runs are
 listed below with the cells of their synthesis.
@@ -360,7 +362,7 @@ listed below with the cells of their synthesis.
    ``mk_calsched``         ``mk_calsched``    10,000  100 %   whole unit, two macros
    ``mk_ogcorr``           ``mk_ogcorr``      29,157  100 %   whole unit
    ``mk_regs``             ``mk_regs``        29,224  100 %   whole unit, own floorplan
-   ``mk_guard``            ``mk_guard``       64,963  100 %   whole unit
+   ``mk_guard``            ``mk_guard``       76,647  100 %   whole unit, setup missed (section 7.5)
    ``mk_pbank``            ``mk_pbank``       67,222  100 %   whole unit, own floorplan
    ``mk_guard_resid``      ``mk_guard``       5,650   8.9 %   residual outlier test
    ``mk_pbank_div``        ``mk_pbank``       6,047   9.0 %   commit divider (``NUM_W`` 23, ``QUO_W`` 20, ``SIDE_W`` 62)
@@ -615,7 +617,7 @@ RTL of their module:
 ``mk_guard_resid`` before the outlier test on the folded error (``7ab2cf1``)
 and ``mk_gsi_pass1_slot2`` before the register stage on the window select.
 The whole ``mk_guard`` is of its RTL before the fold measure of the
-out-of-band monitor (section 7.5).
+out-of-band monitor. On the present RTL it missed setup (section 7.5).
 The first attempts are listed further below. The two corners that fail no run
 are given below where reported.
 
@@ -676,20 +678,27 @@ stopped again with ``DRT-0255`` on 4 nets at the flipped macro.
    ``mk_calsched``, first    ``7bb152b``             hold -5.8 ps at 3 write-address pins of ``u_line.g_tile[1].u_macro``
                                                      with no repair margin, setup +49.9 ps, 0 DRC, 10,497 cells, 28 min,
                                                      4.7 GB
+   ``mk_guard``, third       ``063dfff``             stopped in detailed routing, setup -108.8 ps after global routing at
+                                                     2,403 endpoints from ``cfg_wdog_window`` through the window end into
+                                                     the watchdog copies, 76,720 cells
+   ``mk_guard``, fourth      ``fa552b0``             setup -77.5 ps at 1,256 endpoints, worst from ``u_oob.reserved_count_reg``
+                                                     into ``u_oob.ratio_reg``, hold +21.2 ps, 0 DRC, 82,641 cells, 1 h 18 min,
+                                                     23.2 GB with a 16 GB swap file
    ========================  ======================  =========================================================================
 
 7.5 Not Laid Out
 ----------------
 
-The runs below have no complete layout. ``make pnr`` has not run as a whole.
+The runs below have no layout that meets every check. ``make pnr`` has not
+run as a whole.
 
-.. table:: Runs without a layout figure
+.. table:: Runs without a met layout
 
    ======================  ======  ==================================================================
    Run                     Cells   State
    ======================  ======  ==================================================================
-   ``mk_guard``            76,720  not run on the RTL with the fold measure of the out-of-band monitor,
-                                   above the 70,000 cells of a whole-unit run (section 7.1)
+   ``mk_guard``            76,647  setup missed in both attempts on the RTL with the fold measure of the
+                                   out-of-band monitor, by 77.5 ps at best (section 7.4)
    ``mk_guard_wdog``       13,574  no result of the second attempt
    ``mk_guard_oob``        45,109  not run (cells before the fold measure)
    ``mk_gsi_agsi``         96,707  not run, above the memory of detailed routing here
@@ -697,8 +706,9 @@ The runs below have no complete layout. ``make pnr`` has not run as a whole.
    ======================  ======  ==================================================================
 
 Detailed routing needs about 0.3 MB per cell (15.4 GB for ``mk_gsi_pass1`` at
-55,678 cells, 21.5 GB for ``mk_guard`` at 69,569 and 23.0 GB for ``mk_pbank``
-at 77,587), so the runs above 40,000 cells must each run alone. Of the whole
+55,678 cells, 21.5 GB for ``mk_guard`` at 69,569, 23.0 GB for ``mk_pbank``
+at 77,587 and 23.2 GB for ``mk_guard`` at 82,641), so the runs above 40,000
+cells must each run alone. Of the whole
 ``mk_pbank``, the two first attempts stopped after global routing. The third
 has the mean sums over two clocks, the alpha select one stage earlier, the
 products of ``hinv`` split and the load buses taken from the clamped staging
@@ -708,6 +718,21 @@ setup by 1.76 ps at one output port, on the path from the input
 ``gd_rollback`` through the load select, and it met after detailed routing.
 The whole ``mk_guard`` likewise missed by 0.18 ps after global routing at
 ``7ab2cf1`` and met after detailed routing.
+
+On the RTL with the fold measure the whole ``mk_guard`` missed setup twice.
+In the third attempt the window end of the watchdog subtracted 1 from
+``cfg_wdog_window`` before its compare, and that path missed at about 2,400
+parameter copies of the watchdog, whose enables it drives. The window is now
+counted from 1, so the port setting goes through one compare only. An
+equivalence proof by k-induction, run outside the tree with the floor
+product cut, and the guard tests show the same outputs in every cycle as
+before. The fourth attempt missed on paths that take one clock each, as read
+from its routed database with OpenSTA. These are the divergence decision,
+which multiplies the floor by ``cfg_wdog_mult`` and takes the residual from
+``nl_test_error``, into the same copy enables, and the ratio compare of the
+fold measure from its leaky sums. Each needs a register stage that keeps the
+cycles of the Merak-TIADC Estimator specification, sections 7.6 and 7.8.
+None has been made.
 
 The runs below have a layout only under port delays taken from the ideal
 clock edge, so their setup figures of section 7.4 leave out the insertion delay

@@ -255,10 +255,8 @@ are reported without failing it. The open items are listed in the table.
        delays from the ideal clock edge and would fail the present check of
        ``scripts/pnr_table.py`` (section 7.3). The layouts of
        ``mk_guard_resid``, Pass 1 slot 2 and the whole ``mk_guard`` are of
-       earlier RTL of their module. With the fold measure
-       of the out-of-band monitor ``mk_guard`` synthesizes to 76,720 cells,
-       above the 70,000 of a whole-unit run and about 25 GB of detailed
-       routing, and the present ``mk_guard`` has no layout. ``make pnr`` has not run
+       earlier RTL of their module. The present ``mk_guard`` missed setup in
+       both of its layout attempts (next entry). ``make pnr`` has not run
        as a whole, only each of its runs on its own. The runs of
        ``mk_guard_wdog`` and ``mk_guard_oob`` alone have no result, and these
        modules are laid out inside the whole ``mk_guard``. aGSI at three slots
@@ -266,6 +264,18 @@ are reported without failing it. The open items are listed in the table.
        ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no run as
        whole units, and their logic outside the laid-out modules has no
        layout (section 7.5).
+   * - ``mk_guard`` misses setup
+     - With the fold measure of the out-of-band monitor, ``make synth-unit
+       UNIT=mk_guard`` at ``fa552b0`` misses setup by 39.6 ps at 5 endpoints
+       (``u_oob.ratio_reg``, the mean of ``u_resid`` and two tap products),
+       and ``make pnr-unit RUN=mk_guard`` missed by 77.5 ps at 1,256
+       endpoints in its second attempt on this RTL, with hold +21.2 ps and 0
+       DRC. The divergence decision of the watchdog takes ``cfg_wdog_mult``
+       through the product with the floor, and ``nl_test_error`` through the
+       residual, to about 2,400 copy enables in one clock, and the ratio
+       compare of the fold measure takes its four leaky sums in one clock.
+       No register stage has been added to these paths (Merak-TIADC Build
+       and Check Flow, section 7.5).
    * - Some layouts took their port delays from the ideal clock edge
      - Every layout run now takes its port delays from a register clock pin
        of the run, because the registers on the far side of a port are

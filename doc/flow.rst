@@ -788,7 +788,7 @@ because at ``-O0`` its runs took 5 to 11 times longer.
 The runs of ``.ci/run`` are given below, each on a fresh clone with an empty
 ``HOME`` on a shared machine, so the times are upper bounds (two-core runs
 pinned with ``taskset -c 0,1``). Every check passed in every run, with the
-known failures of its commit (13, and 14 from ``c71eb6f``) counted as
+known failures of its commit (13, 14 from ``c71eb6f`` and 15 from ``aa9fb0e``) counted as
 expected, 8 formal runs, 33 mutants killed and 100 % of lines and branches.
 
 .. table:: Whole CI runs, .ci/run
@@ -804,6 +804,7 @@ expected, 8 formal runs, 33 mutants killed and 100 % of lines and branches.
    ``bdda73b``  8      17 min (1,039 s)  83         974 s            2,410 s user, 165 s system
    ``a8c39e2``  2      28 min (1,704 s)  86         not given        not given
    ``c71eb6f``  8      20 min (1,197 s)  108        1,089 s          2,867 s user, 189 s system
+   ``aa9fb0e``  8      18 min (1,075 s)  114        not given        not given
    ===========  =====  ================  =========  ===============  ==================================
 
 The RTL of ``0952f7e`` and ``7fbdee1`` is that of ``de623b8``, and ``make ci``

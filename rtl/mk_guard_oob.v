@@ -42,6 +42,9 @@ module mk_guard_oob (
   localparam integer RATIO_W = FOLD_POWER_W + FOLD_COUNT_W + 3;
   localparam integer LEVEL_W = POWER_W + FOLD_COUNT_W + 1;
   localparam integer LEVEL_SHIFT = 12;
+  localparam integer DIGITS = COEF_W + 1;
+  localparam integer LANE_COUNT_W = 5;
+  localparam integer FLAG_W = POWER_W + 2;
 
   localparam signed [SUM_W-1:0] HP_HALF = 1 <<< (HP_FRAC_SHIFT - 1);
   localparam signed [HP_W-1:0] HP_MAX = {1'b0, {HP_W - 1{1'b1}}};
@@ -66,6 +69,65 @@ module mk_guard_oob (
         high_tap = (1 <<< COEF_FRAC) - low;
       end else begin
         high_tap = -low;
+      end
+    end
+  endfunction
+
+  // Non-adjacent-form digit of a tap at one shift: +1, -1 or 0
+  function integer tap_digit;
+    input integer value;
+    input integer position;
+    integer remaining;
+    integer shift;
+    begin
+      tap_digit = 0;
+      remaining = value;
+      for (shift = 0; shift <= position; shift = shift + 1) begin
+        tap_digit = 0;
+        if (remaining[0]) begin
+          if (remaining[1]) begin
+            tap_digit = -1;
+            remaining = remaining + 1;
+          end else begin
+            tap_digit = 1;
+            remaining = remaining - 1;
+          end
+        end
+        remaining = remaining >>> 1;
+      end
+    end
+  endfunction
+
+  function integer digit_count;
+    input integer value;
+    input integer negative;
+    integer position;
+    integer sign;
+    begin
+      digit_count = 0;
+      for (position = 0; position < DIGITS; position = position + 1) begin
+        sign = tap_digit(value, position);
+        if ((sign > 0 && negative == 0) || (sign < 0 && negative != 0)) begin
+          digit_count = digit_count + 1;
+        end
+      end
+    end
+  endfunction
+
+  // Shift of nonzero digit 'number', lowest first
+  function integer digit_shift;
+    input integer value;
+    input integer number;
+    integer position;
+    integer seen;
+    begin
+      digit_shift = 0;
+      seen = 0;
+      for (position = 0; position < DIGITS; position = position + 1) begin
+        if (tap_digit(value, position) != 0) begin
+          if (seen == number) digit_shift = position;
+          seen = seen + 1;
+        end
       end
     end
   endfunction
@@ -162,28 +224,66 @@ module mk_guard_oob (
   // ---------------------------------------------------------------------------
   // Products, group sums and the rounded output
   // ---------------------------------------------------------------------------
+  // Each constant product is a carry-save sum of shifted operands, one for
+  // every nonzero digit of the tap. A negative digit adds the complement, and
+  // the ones this leaves out are summed into one constant row.
   wire [GROUPS*GROUP_SIZE*PRODUCT_W-1:0] products;
   reg signed [GROUP_W-1:0] group_reg[0:GROUPS-1];
-  reg signed [GROUP_W-1:0] group_sum[0:GROUPS-1];
   reg signed [HP_W-1:0] hp_reg;
   // The low bits of the square fall below the power LSB.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [SQUARE_W-1:0] square_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  integer term;
-  integer group;
-  integer group_index;
 
   genvar product;
+  genvar digit;
   generate
     for (product = 0; product < GROUPS * GROUP_SIZE; product = product + 1) begin : g_product
       if (product <= PAIRS) begin : g_tap
         localparam signed [COEF_W-1:0] TAP = high_tap(product);
+        localparam integer TAP_VALUE = {{32 - COEF_W{TAP[COEF_W-1]}}, TAP};
+        localparam integer PLUS = digit_count(TAP_VALUE, 0);
+        localparam integer MINUS = digit_count(TAP_VALUE, 1);
+        localparam integer ROWS = PLUS + MINUS + (MINUS > 0 ? 1 : 0);
+        localparam [PRODUCT_W-1:0] OFFSET = {{PRODUCT_W - 32{1'b0}}, MINUS};
         wire signed [PAIR_W-1:0] operand = pairs[product*PAIR_W+:PAIR_W];
+        wire [PRODUCT_W-1:0] operand_wide = {{PRODUCT_W - PAIR_W{operand[PAIR_W-1]}}, operand};
         reg signed [PRODUCT_W-1:0] product_reg;
 
-        always @(posedge clk) begin
-          product_reg <= operand * TAP;
+        if (ROWS == 0) begin : g_zero
+          always @(posedge clk) begin
+            product_reg <= {PRODUCT_W{1'b0}};
+          end
+        end else begin : g_rows
+          wire [ROWS*PRODUCT_W-1:0] rows;
+          wire [PRODUCT_W-1:0] tree_sum;
+          wire [PRODUCT_W-1:0] tree_carry;
+
+          for (digit = 0; digit < PLUS + MINUS; digit = digit + 1) begin : g_digit
+            localparam integer SHIFT = digit_shift(TAP_VALUE, digit);
+            if (tap_digit(TAP_VALUE, SHIFT) > 0) begin : g_plus
+              assign rows[digit*PRODUCT_W+:PRODUCT_W] = operand_wide << SHIFT;
+            end else begin : g_minus
+              assign rows[digit*PRODUCT_W+:PRODUCT_W] = ~(operand_wide << SHIFT);
+            end
+          end
+
+          if (MINUS > 0) begin : g_offset
+            assign rows[(ROWS-1)*PRODUCT_W+:PRODUCT_W] = OFFSET;
+          end
+
+          mk_gsi_csa #(
+              .ROWS (ROWS),
+              .WIDTH(PRODUCT_W)
+          ) u_csa (
+              .s_rows (rows),
+              .m_sum  (tree_sum),
+              .m_carry(tree_carry)
+          );
+
+          always @(posedge clk) begin
+            product_reg <= tree_sum + tree_carry;
+          end
         end
 
         assign products[product*PRODUCT_W+:PRODUCT_W] = product_reg;
@@ -193,53 +293,79 @@ module mk_guard_oob (
     end
   endgenerate
 
-  // Eight terms as a balanced tree of three adder levels
-  reg signed [PRODUCT_W-1:0] term_value;
-  reg signed [  GROUP_W-1:0] term_wide  [0:GROUP_SIZE-1];
+  // Eight terms in carry-save form and one final adder
+  genvar group;
+  genvar term;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      wire [GROUP_SIZE*GROUP_W-1:0] rows;
+      wire [GROUP_W-1:0] tree_sum;
+      wire [GROUP_W-1:0] tree_carry;
 
-  always @(*) begin
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      for (term = 0; term < GROUP_SIZE; term = term + 1) begin
-        term_value = products[(group*GROUP_SIZE+term)*PRODUCT_W+:PRODUCT_W];
-        term_wide[term] = {{GROUP_W - PRODUCT_W{term_value[PRODUCT_W-1]}}, term_value};
+      for (term = 0; term < GROUP_SIZE; term = term + 1) begin : g_term
+        localparam integer BASE = (group * GROUP_SIZE + term) * PRODUCT_W;
+        assign rows[term*GROUP_W+:GROUP_W] = {
+          {GROUP_W - PRODUCT_W{products[BASE+PRODUCT_W-1]}}, products[BASE+:PRODUCT_W]
+        };
       end
-      group_sum[group] = ((term_wide[0] + term_wide[1]) + (term_wide[2] + term_wide[3])) +
-          ((term_wide[4] + term_wide[5]) + (term_wide[6] + term_wide[7]));
-    end
-  end
 
-  always @(posedge clk) begin
-    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      group_reg[group_index] <= group_sum[group_index];
-    end
-  end
+      mk_gsi_csa #(
+          .ROWS (GROUP_SIZE),
+          .WIDTH(GROUP_W)
+      ) u_csa (
+          .s_rows (rows),
+          .m_sum  (tree_sum),
+          .m_carry(tree_carry)
+      );
 
-  wire signed [SUM_W-1:0] group_wide[0:GROUPS-1];
+      always @(posedge clk) begin
+        group_reg[group] <= tree_sum + tree_carry;
+      end
+    end
+  endgenerate
+
+  // Seven groups and the rounding half
+  wire [(GROUPS+1)*SUM_W-1:0] total_rows;
+  wire [SUM_W-1:0] total_sum;
+  wire [SUM_W-1:0] total_carry;
 
   genvar widen;
   generate
     for (widen = 0; widen < GROUPS; widen = widen + 1) begin : g_widen
-      assign group_wide[widen] = {{SUM_W - GROUP_W{group_reg[widen][GROUP_W-1]}}, group_reg[widen]};
+      assign total_rows[widen*SUM_W+:SUM_W] = {
+        {SUM_W - GROUP_W{group_reg[widen][GROUP_W-1]}}, group_reg[widen]
+      };
     end
   endgenerate
 
-  wire signed [SUM_W-1:0] low_half = (group_wide[0] + group_wide[1]) +
-      (group_wide[2] + group_wide[3]);
-  wire signed [SUM_W-1:0] high_half = (group_wide[4] + group_wide[5]) + (group_wide[6] + HP_HALF);
-  wire signed [SUM_W-1:0] total = low_half + high_half;
+  assign total_rows[GROUPS*SUM_W+:SUM_W] = HP_HALF;
+
+  mk_gsi_csa #(
+      .ROWS (GROUPS + 1),
+      .WIDTH(SUM_W)
+  ) u_total_csa (
+      .s_rows (total_rows),
+      .m_sum  (total_sum),
+      .m_carry(total_carry)
+  );
 
   // Only the bits above the rounding point are kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] rounded = total >>> HP_FRAC_SHIFT;
+  wire [SUM_W-1:0] total = total_sum + total_carry;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Saturation where the bits above the output do not all equal its sign
+  wire [SUM_W-HP_FRAC_SHIFT-HP_W:0] total_top = total[SUM_W-1:HP_FRAC_SHIFT+HP_W-1];
+  wire total_over = !total_top[SUM_W-HP_FRAC_SHIFT-HP_W] && (|total_top);
+  wire total_under = total_top[SUM_W-HP_FRAC_SHIFT-HP_W] && !(&total_top);
+
   always @(posedge clk) begin
-    if (rounded > $signed({{SUM_W - HP_W{1'b0}}, HP_MAX})) begin
+    if (total_over) begin
       hp_reg <= HP_MAX;
-    end else if (rounded < $signed({{SUM_W - HP_W{1'b1}}, HP_MIN})) begin
+    end else if (total_under) begin
       hp_reg <= HP_MIN;
     end else begin
-      hp_reg <= rounded[HP_W-1:0];
+      hp_reg <= total[HP_FRAC_SHIFT+:HP_W];
     end
   end
 
@@ -249,12 +375,10 @@ module mk_guard_oob (
   // The squares are taken from the history one cycle after the block, so the
   // accumulators see block b at the end of cycle c+2.
   reg [LANES-1:0] reserved_reg;
-  reg [LANES-1:0] square_reserved_reg;
   wire [LANES*LANE_SQUARE_W-1:0] lane_squares;
 
   always @(posedge clk) begin
-    reserved_reg        <= oob_tag[TAG_RES_LSB+:LANES];
-    square_reserved_reg <= reserved_reg;
+    reserved_reg <= oob_tag[TAG_RES_LSB+:LANES];
   end
 
   genvar square_lane;
@@ -279,41 +403,108 @@ module mk_guard_oob (
     end
   endgenerate
 
+  // Lane masks and counts, registered beside the squares
+  wire [LANES-1:0] reserved_lanes = reserved_reg & {LANES{valid_reg[1]}};
+  wire [LANES-1:0] observed_lanes = ~reserved_reg & {LANES{valid_reg[1]}};
+  reg [LANE_COUNT_W-1:0] reserved_lane_count;
+  reg [LANE_COUNT_W-1:0] observed_lane_count;
+  integer count_lane;
+
+  always @(*) begin
+    reserved_lane_count = {LANE_COUNT_W{1'b0}};
+    observed_lane_count = {LANE_COUNT_W{1'b0}};
+    for (count_lane = 0; count_lane < LANES; count_lane = count_lane + 1) begin
+      reserved_lane_count = reserved_lane_count +
+          {{LANE_COUNT_W - 1{1'b0}}, reserved_lanes[count_lane]};
+      observed_lane_count = observed_lane_count +
+          {{LANE_COUNT_W - 1{1'b0}}, observed_lanes[count_lane]};
+    end
+  end
+
   // Sums of an invalid block are forced to 0, so an unknown square never
   // reaches an accumulator through a hold folded into its adder.
-  wire [LANES-1:0] reserved_mask = square_reserved_reg & {LANES{valid_reg[2]}};
-  wire [LANES-1:0] observed_mask = ~square_reserved_reg & {LANES{valid_reg[2]}};
+  reg [LANES-1:0] reserved_mask_reg;
+  reg [LANES-1:0] observed_mask_reg;
+  reg [LANE_COUNT_W-1:0] reserved_lanes_reg;
+  reg [LANE_COUNT_W-1:0] observed_lanes_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_mask_reg  <= {LANES{1'b0}};
+      observed_mask_reg  <= {LANES{1'b0}};
+      reserved_lanes_reg <= {LANE_COUNT_W{1'b0}};
+      observed_lanes_reg <= {LANE_COUNT_W{1'b0}};
+    end else begin
+      reserved_mask_reg  <= reserved_lanes;
+      observed_mask_reg  <= observed_lanes;
+      reserved_lanes_reg <= reserved_lane_count;
+      observed_lanes_reg <= observed_lane_count;
+    end
+  end
+
+  // Leaky sums, each as one carry-save tree and one final adder
+  localparam integer POWER_ROWS = LANES + 3;
+  localparam [FOLD_POWER_W-1:0] POWER_ONE = 1;
 
   reg [FOLD_POWER_W-1:0] reserved_power_reg;
   reg [FOLD_POWER_W-1:0] observed_power_reg;
   reg [FOLD_COUNT_W-1:0] reserved_count_reg;
   reg [FOLD_COUNT_W-1:0] observed_count_reg;
-  reg [FOLD_POWER_W-1:0] reserved_power_next;
-  reg [FOLD_POWER_W-1:0] observed_power_next;
-  reg [FOLD_COUNT_W-1:0] reserved_count_next;
-  reg [FOLD_COUNT_W-1:0] observed_count_next;
-  reg [FOLD_POWER_W-1:0] square_wide;
-  integer sum_lane;
+  wire [POWER_ROWS*FOLD_POWER_W-1:0] reserved_rows;
+  wire [POWER_ROWS*FOLD_POWER_W-1:0] observed_rows;
+  wire [FOLD_POWER_W-1:0] reserved_tree_sum;
+  wire [FOLD_POWER_W-1:0] reserved_tree_carry;
+  wire [FOLD_POWER_W-1:0] observed_tree_sum;
+  wire [FOLD_POWER_W-1:0] observed_tree_carry;
 
-  always @(*) begin
-    reserved_power_next = reserved_power_reg - (reserved_power_reg >> FOLD_DECAY);
-    observed_power_next = observed_power_reg - (observed_power_reg >> FOLD_DECAY);
-    reserved_count_next = reserved_count_reg - (reserved_count_reg >> FOLD_DECAY);
-    observed_count_next = observed_count_reg - (observed_count_reg >> FOLD_DECAY);
-    for (sum_lane = 0; sum_lane < LANES; sum_lane = sum_lane + 1) begin
-      square_wide = {
-        {FOLD_POWER_W - LANE_SQUARE_W{1'b0}}, lane_squares[sum_lane*LANE_SQUARE_W+:LANE_SQUARE_W]
+  genvar row_lane;
+  generate
+    for (row_lane = 0; row_lane < LANES; row_lane = row_lane + 1) begin : g_power_row
+      wire [FOLD_POWER_W-1:0] square_wide = {
+        {FOLD_POWER_W - LANE_SQUARE_W{1'b0}}, lane_squares[row_lane*LANE_SQUARE_W+:LANE_SQUARE_W]
       };
-      reserved_power_next = reserved_power_next +
-          (reserved_mask[sum_lane] ? square_wide : {FOLD_POWER_W{1'b0}});
-      observed_power_next = observed_power_next +
-          (observed_mask[sum_lane] ? square_wide : {FOLD_POWER_W{1'b0}});
-      reserved_count_next = reserved_count_next +
-          {{FOLD_COUNT_W - 1{1'b0}}, reserved_mask[sum_lane]};
-      observed_count_next = observed_count_next +
-          {{FOLD_COUNT_W - 1{1'b0}}, observed_mask[sum_lane]};
+      assign reserved_rows[row_lane*FOLD_POWER_W+:FOLD_POWER_W] =
+          reserved_mask_reg[row_lane] ? square_wide : {FOLD_POWER_W{1'b0}};
+      assign observed_rows[row_lane*FOLD_POWER_W+:FOLD_POWER_W] =
+          observed_mask_reg[row_lane] ? square_wide : {FOLD_POWER_W{1'b0}};
     end
-  end
+  endgenerate
+
+  assign reserved_rows[LANES*FOLD_POWER_W+:3*FOLD_POWER_W] = {
+    POWER_ONE, ~(reserved_power_reg >> FOLD_DECAY), reserved_power_reg
+  };
+  assign observed_rows[LANES*FOLD_POWER_W+:3*FOLD_POWER_W] = {
+    POWER_ONE, ~(observed_power_reg >> FOLD_DECAY), observed_power_reg
+  };
+
+  mk_gsi_csa #(
+      .ROWS (POWER_ROWS),
+      .WIDTH(FOLD_POWER_W)
+  ) u_reserved_csa (
+      .s_rows (reserved_rows),
+      .m_sum  (reserved_tree_sum),
+      .m_carry(reserved_tree_carry)
+  );
+
+  mk_gsi_csa #(
+      .ROWS (POWER_ROWS),
+      .WIDTH(FOLD_POWER_W)
+  ) u_observed_csa (
+      .s_rows (observed_rows),
+      .m_sum  (observed_tree_sum),
+      .m_carry(observed_tree_carry)
+  );
+
+  wire [FOLD_COUNT_W-1:0] reserved_lanes_wide = {
+    {FOLD_COUNT_W - LANE_COUNT_W{1'b0}}, reserved_lanes_reg
+  };
+  wire [FOLD_COUNT_W-1:0] observed_lanes_wide = {
+    {FOLD_COUNT_W - LANE_COUNT_W{1'b0}}, observed_lanes_reg
+  };
+  wire [FOLD_COUNT_W-1:0] reserved_count_next = reserved_count_reg -
+      (reserved_count_reg >> FOLD_DECAY) + reserved_lanes_wide;
+  wire [FOLD_COUNT_W-1:0] observed_count_next = observed_count_reg -
+      (observed_count_reg >> FOLD_DECAY) + observed_lanes_wide;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -322,20 +513,28 @@ module mk_guard_oob (
       reserved_count_reg <= {FOLD_COUNT_W{1'b0}};
       observed_count_reg <= {FOLD_COUNT_W{1'b0}};
     end else if (valid_reg[2]) begin
-      reserved_power_reg <= reserved_power_next;
-      observed_power_reg <= observed_power_next;
+      reserved_power_reg <= reserved_tree_sum + reserved_tree_carry;
+      observed_power_reg <= observed_tree_sum + observed_tree_carry;
       reserved_count_reg <= reserved_count_next;
       observed_count_reg <= observed_count_next;
     end
   end
 
-  // Each comparison is one product tree and the sign of its final adder:
-  // x > y is taken as x - y - 1 >= 0.
+  // The ratio compare takes two cycles: its products are registered, and the
+  // sign of their difference is formed with the AND of the fold. The level
+  // compare stays one product tree and the sign of its final adder. Both take
+  // x > y as x - y - 1 >= 0.
+  reg [FOLD_POWER_W+FOLD_COUNT_W-1:0] ratio_reserved_reg;
+  reg [FOLD_POWER_W+FOLD_COUNT_W-1:0] ratio_observed_reg;
+
+  always @(posedge clk) begin
+    ratio_reserved_reg <= reserved_power_reg * observed_count_reg;
+    ratio_observed_reg <= observed_power_reg * reserved_count_reg;
+  end
+
   wire [RATIO_W-1:0] ratio_margin =
-      {{RATIO_W - FOLD_POWER_W{1'b0}}, reserved_power_reg} *
-      {{RATIO_W - FOLD_COUNT_W{1'b0}}, observed_count_reg} -
-      (({{RATIO_W - FOLD_POWER_W{1'b0}}, observed_power_reg} *
-      {{RATIO_W - FOLD_COUNT_W{1'b0}}, reserved_count_reg}) << 2) -
+      {{RATIO_W - FOLD_POWER_W - FOLD_COUNT_W{1'b0}}, ratio_reserved_reg} -
+      ({{RATIO_W - FOLD_POWER_W - FOLD_COUNT_W{1'b0}}, ratio_observed_reg} << 2) -
       {{RATIO_W - 1{1'b0}}, 1'b1};
   wire [LEVEL_W-1:0] level_margin =
       ({{LEVEL_W - FOLD_POWER_W{1'b0}}, reserved_power_reg} << LEVEL_SHIFT) -
@@ -343,19 +542,17 @@ module mk_guard_oob (
       {{LEVEL_W - FOLD_COUNT_W{1'b0}}, reserved_count_reg} -
       {{LEVEL_W - 1{1'b0}}, 1'b1};
 
-  reg ratio_reg;
+  // A reset clears the level, so the fold after it is 0 like the ratio.
   reg level_reg;
   reg fold_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ratio_reg <= 1'b0;
       level_reg <= 1'b0;
       fold_reg  <= 1'b0;
     end else begin
-      ratio_reg <= !ratio_margin[RATIO_W-1];
       level_reg <= !level_margin[LEVEL_W-1];
-      fold_reg  <= ratio_reg && level_reg;
+      fold_reg  <= !ratio_margin[RATIO_W-1] && level_reg;
     end
   end
 
@@ -390,8 +587,33 @@ module mk_guard_oob (
   wire [POWER_W-1:0] square_term = square_reg[POWER_SHIFT+:POWER_W] >> POWER_SHIFT;
   wire [POWER_W-1:0] power_next = window_line_reg[PIPE-1] ?
       power_reg - (power_reg >> POWER_SHIFT) + square_term : power_reg;
-  wire flag_next = (cfg_oob_thresh != {POWER_W{1'b0}}) &&
-      ((power_next > cfg_oob_thresh) || fold_reg);
+
+  // Both outcomes of the update are compared with the threshold in parallel,
+  // each as the sign of one carry-save sum. The updated power never exceeds
+  // 2^30 (square term below 2^26 and decay 1/16), so the wide sum equals the
+  // 32-bit one.
+  localparam [FLAG_W-1:0] FLAG_ONE = 1;
+
+  wire [FLAG_W-1:0] power_wide = {{FLAG_W - POWER_W{1'b0}}, power_reg};
+  wire [FLAG_W-1:0] thresh_wide = {{FLAG_W - POWER_W{1'b0}}, cfg_oob_thresh};
+  wire [FLAG_W-1:0] decay_wide = {{FLAG_W - POWER_W{1'b0}}, power_reg >> POWER_SHIFT};
+  wire [FLAG_W-1:0] square_term_wide = {{FLAG_W - POWER_W{1'b0}}, square_term};
+  wire [FLAG_W-1:0] update_sum;
+  wire [FLAG_W-1:0] update_carry;
+
+  mk_gsi_csa #(
+      .ROWS (5),
+      .WIDTH(FLAG_W)
+  ) u_flag_csa (
+      .s_rows ({FLAG_ONE, ~thresh_wide, square_term_wide, ~decay_wide, power_wide}),
+      .m_sum  (update_sum),
+      .m_carry(update_carry)
+  );
+
+  wire [FLAG_W-1:0] update_margin = update_sum + update_carry;
+  wire [FLAG_W-1:0] hold_margin = power_wide + ~thresh_wide;
+  wire above_next = window_line_reg[PIPE-1] ? !update_margin[FLAG_W-1] : !hold_margin[FLAG_W-1];
+  wire flag_next = (cfg_oob_thresh != {POWER_W{1'b0}}) && (above_next || fold_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin

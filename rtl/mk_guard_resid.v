@@ -230,15 +230,44 @@ module mk_guard_resid (
   // ---------------------------------------------------------------------------
   // Running residual and threshold
   // ---------------------------------------------------------------------------
-  wire [MEAN_W-1:0] mean_step = mean_reg >> MEAN_SHIFT;
-  wire [MEAN_W+1:0] mean_drop = mean_step * count3(accept_reg);
-  wire [MEAN_W+1:0] mean_add =
-      (accept_reg[0] ? {{MEAN_W + 2 - ERR_W{1'b0}}, magnitude_reg[0*ERR_W+:ERR_W]} : 0) +
-      (accept_reg[1] ? {{MEAN_W + 2 - ERR_W{1'b0}}, magnitude_reg[1*ERR_W+:ERR_W]} : 0) +
-      (accept_reg[2] ? {{MEAN_W + 2 - ERR_W{1'b0}}, magnitude_reg[2*ERR_W+:ERR_W]} : 0);
-  // M stays below 2^30, and the threshold drops the low product bits.
+  // M - n * (M >> 6) + S is summed as carry-save rows with one final add, a
+  // negated step row and an accepted magnitude row for each slot. The result
+  // is taken modulo 2^30 because M stays below 2^30.
+  localparam integer MEAN_ROWS = 2 * MAX_RESERVED + 2;
+
+  wire [          MEAN_W-1:0] mean_step = mean_reg >> MEAN_SHIFT;
+  wire [MEAN_ROWS*MEAN_W-1:0] mean_rows;
+  wire [          MEAN_W-1:0] mean_sum;
+  wire [          MEAN_W-1:0] mean_carry;
+
+  genvar row;
+  generate
+    for (row = 0; row < MAX_RESERVED; row = row + 1) begin : g_mean_row
+      assign mean_rows[(2*row)*MEAN_W+:MEAN_W] = ~(mean_step &{MEAN_W{accept_reg[row]}});
+      assign mean_rows[(2*row+1)*MEAN_W+:MEAN_W] = {
+        {MEAN_W - ERR_W{1'b0}}, magnitude_reg[row*ERR_W+:ERR_W] & {ERR_W{accept_reg[row]}}
+      };
+    end
+  endgenerate
+
+  assign mean_rows[(2*MAX_RESERVED)*MEAN_W+:MEAN_W]   = mean_reg;
+
+  // The constant row holds the +1 of each negated step row.
+  assign mean_rows[(2*MAX_RESERVED+1)*MEAN_W+:MEAN_W] = MAX_RESERVED[MEAN_W-1:0];
+
+  mk_gsi_csa #(
+      .ROWS (MEAN_ROWS),
+      .WIDTH(MEAN_W)
+  ) u_mean (
+      .s_rows (mean_rows),
+      .m_sum  (mean_sum),
+      .m_carry(mean_carry)
+  );
+
+  wire [MEAN_W-1:0] mean_next = mean_sum + mean_carry;
+
+  // The threshold drops the low product bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MEAN_W+1:0] mean_next = {2'b00, mean_reg} - mean_drop + mean_add;
   wire [PRODUCT_W-1:0] thr_product = mean_reg * cfg_outlier_mult;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -252,7 +281,7 @@ module mk_guard_resid (
       end else if (wd_diverge) begin
         mean_reg <= {wd_floor, {MEAN_SHIFT{1'b0}}};
       end else begin
-        mean_reg <= mean_next[MEAN_W-1:0];
+        mean_reg <= mean_next;
       end
       thr_reg <= thr_product[THR_SHIFT+:THR_W];
     end

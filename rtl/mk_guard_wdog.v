@@ -96,11 +96,43 @@ module mk_guard_wdog (
   assign window_end = window_last && !freeze_reg;
 
   // Divergence against the floor
-  // The decision is the borrow of one sum, M * floor - 16 * residual, in place
-  // of a compare after the product. The extra compare broke setup here.
-  wire [SCALED_W:0] floor_margin =
-      cfg_wdog_mult * floor_reg - {{MULT_W - 3{1'b0}}, residual, 4'b0000};
-  wire above_floor = floor_margin[SCALED_W];
+  // The decision is the sign of M * floor - 16 * residual, summed as carry-save
+  // rows of the partial products and the negated residual, so one carry chain
+  // remains. The +1 of the negation fills the free low bit of the second row.
+  localparam integer MARGIN_W = SCALED_W + 1;
+  localparam integer MARGIN_ROWS = MULT_W + 1;
+
+  wire [MARGIN_ROWS*MARGIN_W-1:0] margin_rows;
+  wire [            MARGIN_W-1:0] margin_sum;
+  wire [            MARGIN_W-1:0] margin_carry;
+
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < MULT_W; bit_index = bit_index + 1) begin : g_partial
+      wire [ LEVEL_W-1:0] selected = floor_reg & {LEVEL_W{cfg_wdog_mult[bit_index]}};
+      wire [MARGIN_W-1:0] partial = {{MARGIN_W - LEVEL_W{1'b0}}, selected} << bit_index;
+      if (bit_index == 1) begin : g_round
+        assign margin_rows[bit_index*MARGIN_W+:MARGIN_W] = partial | {{MARGIN_W - 1{1'b0}}, 1'b1};
+      end else begin : g_plain
+        assign margin_rows[bit_index*MARGIN_W+:MARGIN_W] = partial;
+      end
+    end
+  endgenerate
+
+  assign margin_rows[MULT_W*MARGIN_W+:MARGIN_W] =
+      ~{{MARGIN_W - LEVEL_W - 4{1'b0}}, residual, 4'b0000};
+
+  mk_gsi_csa #(
+      .ROWS (MARGIN_ROWS),
+      .WIDTH(MARGIN_W)
+  ) u_margin (
+      .s_rows (margin_rows),
+      .m_sum  (margin_sum),
+      .m_carry(margin_carry)
+  );
+
+  wire [MARGIN_W-1:0] floor_margin = margin_sum + margin_carry;
+  wire above_floor = floor_margin[MARGIN_W-1];
 
   assign wd_diverge = window_end && above_floor && (residual >= DIVERGE_MIN);
   assign clean_end  = window_end && !wd_diverge;
@@ -158,9 +190,33 @@ module mk_guard_wdog (
   reg  [PAR_VEC_W-1:0] good_phi_reg;
 
   wire                 capture = armed && (first_reg || clean_end);
-  wire [PAR_VEC_W-1:0] active_alpha = bank_active ? bank_b_alpha : bank_a_alpha;
-  wire [PAR_VEC_W-1:0] active_beta = bank_active ? bank_b_beta : bank_a_beta;
-  wire [PAR_VEC_W-1:0] active_phi = bank_active ? bank_b_phi : bank_a_phi;
+
+  // The wide copies lag the valid bits by one clock, so no decision of this
+  // cycle drives their enables. mk_pbank never rewrites the bank that was
+  // active in the previous clock, and rollback reads the good copy one clock
+  // after a divergence, which cannot follow a clean end.
+  reg                  capture_reg;
+  reg                  clean_end_reg;
+  reg                  diverge_reg;
+  reg                  bank_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      capture_reg     <= 1'b0;
+      clean_end_reg   <= 1'b0;
+      diverge_reg     <= 1'b0;
+      bank_active_reg <= 1'b0;
+    end else begin
+      capture_reg     <= capture;
+      clean_end_reg   <= clean_end;
+      diverge_reg     <= wd_diverge;
+      bank_active_reg <= bank_active;
+    end
+  end
+
+  wire [PAR_VEC_W-1:0] active_alpha = bank_active_reg ? bank_b_alpha : bank_a_alpha;
+  wire [PAR_VEC_W-1:0] active_beta = bank_active_reg ? bank_b_beta : bank_a_beta;
+  wire [PAR_VEC_W-1:0] active_phi = bank_active_reg ? bank_b_phi : bank_a_phi;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -180,16 +236,16 @@ module mk_guard_wdog (
   end
 
   always @(posedge clk) begin
-    if (capture) begin
+    if (capture_reg) begin
       candidate_alpha_reg <= active_alpha;
       candidate_beta_reg  <= active_beta;
       candidate_phi_reg   <= active_phi;
-    end else if (wd_diverge) begin
+    end else if (diverge_reg) begin
       candidate_alpha_reg <= good_alpha_reg;
       candidate_beta_reg  <= good_beta_reg;
       candidate_phi_reg   <= good_phi_reg;
     end
-    if (clean_end) begin
+    if (clean_end_reg) begin
       good_alpha_reg <= candidate_alpha_reg;
       good_beta_reg  <= candidate_beta_reg;
       good_phi_reg   <= candidate_phi_reg;

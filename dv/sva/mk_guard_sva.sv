@@ -39,7 +39,14 @@ module mk_guard_sva (
     reserved_power,
     observed_power,
     reserved_count,
-    observed_count
+    observed_count,
+    bank_active,
+    bank_a_alpha,
+    bank_a_beta,
+    bank_a_phi,
+    bank_b_alpha,
+    bank_b_beta,
+    bank_b_phi
 );
 
   `include "mk_defs.vh"
@@ -81,6 +88,13 @@ module mk_guard_sva (
   input logic [26:0] observed_power;
   input logic [8:0] reserved_count;
   input logic [8:0] observed_count;
+  input logic bank_active;
+  input logic [LANES*PAR_W-1:0] bank_a_alpha;
+  input logic [LANES*PAR_W-1:0] bank_a_beta;
+  input logic [LANES*PAR_W-1:0] bank_a_phi;
+  input logic [LANES*PAR_W-1:0] bank_b_alpha;
+  input logic [LANES*PAR_W-1:0] bank_b_beta;
+  input logic [LANES*PAR_W-1:0] bank_b_phi;
 
   localparam logic [TAG_W-1:0] EVENT_FIELD = TAG_W'((1 << TAG_EVT_W) - 1) << TAG_EVT_LSB;
   localparam logic [TAG_W-1:0] OOB_FLAG = TAG_W'(1) << (TAG_EVT_LSB + EVT_OOB);
@@ -208,6 +222,19 @@ module mk_guard_sva (
       (m_out_tag & ~OOB_FLAG) == (s_out_tag & ~OOB_FLAG) &&
       m_out_tag[TAG_EVT_LSB+EVT_OOB] == (s_out_tag[TAG_EVT_LSB+EVT_OOB] || gd_oob));
 
+  // The watchdog copies read the bank that was active one clock earlier, so
+  // that bank must hold its raw parameters for one more clock.
+  a_bank_previous_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> ($past(
+      bank_active
+  ) ? {bank_b_alpha, bank_b_beta, bank_b_phi} == $past(
+      {bank_b_alpha, bank_b_beta, bank_b_phi}
+  ) : {bank_a_alpha, bank_a_beta, bank_a_phi} == $past(
+      {bank_a_alpha, bank_a_beta, bank_a_phi}
+  )));
+
 endmodule
 
 bind mk_guard mk_guard_sva u_mk_guard_sva (
@@ -247,5 +274,12 @@ bind mk_guard mk_guard_sva u_mk_guard_sva (
     .reserved_power   (u_oob.reserved_power_reg),
     .observed_power   (u_oob.observed_power_reg),
     .reserved_count   (u_oob.reserved_count_reg),
-    .observed_count   (u_oob.observed_count_reg)
+    .observed_count   (u_oob.observed_count_reg),
+    .bank_active      (bank_active),
+    .bank_a_alpha     (bank_a_alpha),
+    .bank_a_beta      (bank_a_beta),
+    .bank_a_phi       (bank_a_phi),
+    .bank_b_alpha     (bank_b_alpha),
+    .bank_b_beta      (bank_b_beta),
+    .bank_b_phi       (bank_b_phi)
 );

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/mk_cos_lookup.v
+rtl/mk_gsi_csa.v
 rtl/mk_guard_resid.v
 rtl/mk_guard_wdog.v
 rtl/mk_guard_oob.v

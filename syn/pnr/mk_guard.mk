@@ -8,7 +8,7 @@ SYN_FILE_LIST          = rtl/mk_guard.f
 
 # Unit share
 PNR_UNIT               = mk_guard
-PNR_UNIT_CELLS         = 63652
+PNR_UNIT_CELLS         = 73466
 PNR_COPIES             = 1
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk

@@ -15,4 +15,4 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 # Port budgets from a register clock pin of the unit
 export SDC_FILE            = $(SYN_HOME)/pnr/unit_clock.sdc
-export UNIT_CLOCK_REGISTER = u_oob.data_reg[1][0]
+export UNIT_CLOCK_REGISTER = u_oob.hp_reg[0]

@@ -283,13 +283,10 @@ synth-stage-netlist`` and ``make synth-glue-netlist`` on a clone of commit
 ``0952f7e`` (RTL as at ``de623b8``). The stage and glue were timed by ``make
 synth-stage-sta``, ``make synth-stage-hold`` and ``make synth-glue-sta`` on
 commit ``d666040`` (same ``rtl/``, ``include/`` and ``syn/``) with every digest
-checked. ``mk_regs`` was synthesized again on its write limits at commit
-``2ab3d29`` (the ``rtl/`` of ``cd3b016``), ``mk_guard`` at ``7ab2cf1`` and
-``mk_pbank`` at ``c009974`` after their setup fixes, the stage at
-``19f82e7`` after the register stage on the Pass 1 window select,
-``mk_calsched`` at ``b9e73f2`` after the held sequence, and ``mk_guard`` at
-``fa552b0`` after the watchdog window count from 1 (both ``NUM_CORES=1``).
-These are the netlists of section 10.4.
+checked. Five netlists are of later commits, ``mk_regs`` of ``2ab3d29``
+(the ``rtl/`` of ``cd3b016``), ``mk_pbank`` of ``c009974``, the stage of
+``19f82e7``, and ``mk_calsched`` of ``b9e73f2`` and ``mk_guard`` of
+``fa552b0`` (both ``NUM_CORES=1``). These are the netlists of section 10.4.
 
 .. table:: Netlists of the present RTL, clock 1875 ps
 
@@ -314,16 +311,26 @@ Every netlist meets both checks, except the hold of ``mk_axis_out`` at its
 macro write pins, where with ideal clocks a flop that drives a macro pin is 1
 to 2 ps short of the 50 ps macro hold, and the setup of ``mk_guard``. That
 netlist misses at 5 endpoints, by 39.6 ps at ``u_oob.ratio_reg``, 19.3 ps at
-``u_resid.mean_reg`` and 15.4 ps at the tap products of ``u_oob``. None of
-these paths passes through the watchdog, and the netlist of ``b9e73f2``
-(``7136a0d7fe``, +23.3 ps) met on all of them. The stage netlist keeps aGSI
+``u_resid.mean_reg`` and 15.4 ps at the tap products of ``u_oob``, none of
+them on a path through the watchdog. The stage netlist keeps aGSI
 (171,978 cells), Pass 1 slots 0, 1 and 2 (79,079, 83,403 and 69,561), one
 Pass 2 lane (92,935) and its own module (20,294). It was timed by ``make
 synth-stage-sta`` and ``make synth-stage-hold``. Every kept module meets
 setup, Pass 1 slots 0 to 2 with +456.6, +478.1 and +430.0 ps, aGSI with
 +731.2 ps and the Pass 2 lanes with +258.0 ps, the least of the stage. The
 stage netlist before the register stage on the Pass 1 window select
-(``c36e7e5343``, 1,983,885 cells) met with +59.4 ps in Pass 1 slot 0.
+(``c36e7e5343``, 1,983,885 cells) met with +59.4 ps in Pass 1 slot 0. The
+``mk_guard`` netlists of earlier RTL, from ``make synth-unit UNIT=mk_guard``,
+are given below.
+
+.. table:: Netlists of mk_guard of earlier RTL, clock 1875 ps
+
+   ===========  ==============  ======  =========  ========  ==============================================
+   Commit       Digest          Cells   Setup, WC  Hold, BC  RTL
+   ===========  ==============  ======  =========  ========  ==============================================
+   ``7ab2cf1``  ``20a59c72e7``  64,963  +149.9 ps  +36.7 ps  before the fold measure of the out-of-band monitor
+   ``b9e73f2``  ``7136a0d7fe``  76,720  +23.3 ps   +36.7 ps  before the watchdog window count from 1
+   ===========  ==============  ======  =========  ========  ==============================================
 
 7. Layout
 =========
@@ -338,46 +345,47 @@ failed. Each run takes its own config ``syn/pnr/<run>.mk``, which includes
 synthesizes its RTL again in its own work folder and never reads a netlist of
 ``make synth``. ``NUM_CORES=<n>`` sets the thread count. Detailed routing took about
 0.3 MB per cell with two, four and six threads alike, so a run that shares
-the machine is limited by its cell count, not its threads.
+the machine is limited by its cell count, not its threads, and the runs above
+40,000 cells must each run alone.
 
 7.1 Runs
 --------
 
 The units of up to 70,000 cells are laid out whole (``PNR_WHOLE`` of
 ``syn/pnr.mk``), counted by ``make synth-unit`` (section 6.6), and the larger
-units as modules (section 7.2). ``mk_guard`` at 76,647 cells is also laid out
-whole, and its detailed routing peaks at 23.2 GB, so it needs a swap file on
-a 24 GB machine. The config ``syn/pnr/<run>.mk`` of every run
-sets ``PNR_UNIT``, ``PNR_UNIT_CELLS`` and ``PNR_COPIES``, from which the share of
-a module run is taken against the unit count of section 6.5. The runs are
-listed below with the cells of their synthesis.
+units as modules (section 7.2). ``mk_guard``, above that count, is also laid
+out whole, and its detailed routing needs a swap file on a 24 GB machine
+(section 7.4). The config ``syn/pnr/<run>.mk`` of every run sets
+``PNR_UNIT``, ``PNR_UNIT_CELLS`` and ``PNR_COPIES``, from which the share of a
+module run is taken against the unit count of section 6.5. The runs are listed
+below, and the cells of their synthesis are given in sections 7.4 and 7.5.
 
 .. table:: Layout runs
 
-   ======================  =================  ======  ======  ==========================================================
-   Run                     Unit               Cells   Share   Laid out
-   ======================  =================  ======  ======  ==========================================================
-   ``mk_ingest``           ``mk_ingest``      4,678   100 %   whole unit
-   ``mk_axis_out``         ``mk_axis_out``    5,195   100 %   whole unit, five macros, own floorplan
-   ``mk_calsched``         ``mk_calsched``    10,000  100 %   whole unit, two macros
-   ``mk_ogcorr``           ``mk_ogcorr``      29,157  100 %   whole unit
-   ``mk_regs``             ``mk_regs``        29,224  100 %   whole unit, own floorplan
-   ``mk_guard``            ``mk_guard``       76,647  100 %   whole unit, setup missed (section 7.5)
-   ``mk_pbank``            ``mk_pbank``       67,222  100 %   whole unit, own floorplan
-   ``mk_guard_resid``      ``mk_guard``       5,650   8.9 %   residual outlier test
-   ``mk_pbank_div``        ``mk_pbank``       6,047   9.0 %   commit divider (``NUM_W`` 23, ``QUO_W`` 20, ``SIDE_W`` 62)
-   ``mk_cos_lookup``       ``mk_farrow_est``  8,162   6.6 %   cosine table, own floorplan
-   ``mk_gsi_agsi_slot1``   ``mk_gsi_stage``   11,549  0.6 %   ``mk_gsi_agsi`` at one slot (``SLOTS`` 1)
-   ``mk_bweq_lane``        ``mk_bweq``        12,372  6.9 %   filter of one lane (``mk_gsi_tap_sum``), 1 of 16
-   ``mk_guard_wdog``       ``mk_guard``       13,574  21.3 %  divergence watchdog, own floorplan
-   ``mk_nlms_loop``        ``mk_nlms``        24,780  8.5 %   update loop of one slot, 1 of 3, own SDC
-   ``mk_nlms_norm``        ``mk_nlms``        54,252  18.6 %  normalization of one slot with ``mk_recip``, 1 of 3
-   ``mk_gsi_pass1_slot2``  ``mk_gsi_stage``   39,483  2.0 %   Pass 1 slot 2 of stage 1 (104-sample window), own SDC
-   ``mk_guard_oob``        ``mk_guard``       45,109  70.9 %  out-of-band monitor
-   ``mk_gsi_pass2``        ``mk_gsi_stage``   56,153  2.8 %   one Pass 2 lane of stage 1, 1 of 16, own SDC
-   ``mk_gsi_pass1``        ``mk_gsi_stage``   54,096  2.7 %   Pass 1 slot 0 of stage 1 (118-sample window), own SDC
-   ``mk_gsi_agsi``         ``mk_gsi_stage``   96,707  4.9 %   aGSI unit of stage 1 at three slots
-   ======================  =================  ======  ======  ==========================================================
+   ======================  =================  ======  ==========================================================
+   Run                     Unit               Share   Laid out
+   ======================  =================  ======  ==========================================================
+   ``mk_ingest``           ``mk_ingest``      100 %   whole unit
+   ``mk_axis_out``         ``mk_axis_out``    100 %   whole unit, five macros, own floorplan
+   ``mk_calsched``         ``mk_calsched``    100 %   whole unit, two macros
+   ``mk_ogcorr``           ``mk_ogcorr``      100 %   whole unit
+   ``mk_regs``             ``mk_regs``        100 %   whole unit, own floorplan
+   ``mk_guard``            ``mk_guard``       100 %   whole unit
+   ``mk_pbank``            ``mk_pbank``       100 %   whole unit, own floorplan
+   ``mk_guard_resid``      ``mk_guard``       8.9 %   residual outlier test
+   ``mk_pbank_div``        ``mk_pbank``       9.0 %   commit divider (``NUM_W`` 23, ``QUO_W`` 20, ``SIDE_W`` 62)
+   ``mk_cos_lookup``       ``mk_farrow_est``  6.6 %   cosine table, own floorplan
+   ``mk_gsi_agsi_slot1``   ``mk_gsi_stage``   0.6 %   ``mk_gsi_agsi`` at one slot (``SLOTS`` 1)
+   ``mk_bweq_lane``        ``mk_bweq``        6.9 %   filter of one lane (``mk_gsi_tap_sum``), 1 of 16
+   ``mk_guard_wdog``       ``mk_guard``       21.3 %  divergence watchdog, own floorplan
+   ``mk_nlms_loop``        ``mk_nlms``        8.5 %   update loop of one slot, 1 of 3, own SDC
+   ``mk_nlms_norm``        ``mk_nlms``        18.6 %  normalization of one slot with ``mk_recip``, 1 of 3
+   ``mk_gsi_pass1_slot2``  ``mk_gsi_stage``   2.0 %   Pass 1 slot 2 of stage 1 (104-sample window), own SDC
+   ``mk_guard_oob``        ``mk_guard``       70.9 %  out-of-band monitor
+   ``mk_gsi_pass2``        ``mk_gsi_stage``   2.8 %   one Pass 2 lane of stage 1, 1 of 16, own SDC
+   ``mk_gsi_pass1``        ``mk_gsi_stage``   2.7 %   Pass 1 slot 0 of stage 1 (118-sample window), own SDC
+   ``mk_gsi_agsi``         ``mk_gsi_stage``   4.9 %   aGSI unit of stage 1 at three slots
+   ======================  =================  ======  ==========================================================
 
 A module synthesized alone keeps logic that its unit
 shares, so the shares of one unit need not add up. ``mk_guard_resid``,
@@ -411,7 +419,8 @@ syn/pnr/macro_pin_tracks.tcl``). It found 0 pins off track on the databases of
 hold repair works on the wire estimate of global routing, and the extracted
 wires take 3 to 5 ps off the hold at the ``mk_axis_out`` macro write pins, so
 ``syn/pnr/mk_axis_out.mk`` sets a repair margin of 5 ps
-(``HOLD_SLACK_MARGIN``). The runs below have a floorplan of their own (pin
+(``HOLD_SLACK_MARGIN``), and ``syn/pnr/mk_calsched.mk`` one of 15 ps for the
+write-address pins of its delay line macros. The runs below have a floorplan of their own (pin
 placement counts about 82 slots per micron of die edge one track apart).
 
 .. table:: Floorplans of their own
@@ -562,95 +571,81 @@ outside their laid-out modules, stages 2 to 6 and the glue have no layout.
 -----------
 
 The table gives every completed layout, one row per run, from ``make pnr-unit
-RUN=<run>`` at the commit of its row, and a new run adds its row of
-``pnr_table.rst`` with the commit. The rows at ``08798f4``, those of
-``mk_guard`` and ``mk_pbank`` (with the same registers) and those of the two
-Pass 1 runs take every port delay from a register clock pin (section 7.2.1).
-The other rows took some or all port delays from the ideal clock edge (section
-7.5). Slack is taken after routing. The times, with two to eight threads on a
-shared machine, are upper bounds. The runs at ``08798f4`` had four threads
-each, one after the other, and the run at ``02a4d62`` two.
+RUN=<run>`` at the commit of its row, which holds both the RTL and the config
+of the run, and a new run adds its row of ``pnr_table.rst`` with the commit.
+The three runs at ``10af748`` took its configs on the RTL of ``157ea5c``,
+which holds the same RTL of their modules. The port delay column gives how the
+SDC of that commit set the port delays, from a register clock pin as the
+present check requires (section 7.3), or from the ideal clock edge on every
+port or on the ports named. ``mk_guard`` at ``7ab2cf1`` and ``mk_pbank`` took
+``mk_guard.sdc`` and ``mk_pbank.sdc``, which set every port delay from the same
+registers as ``unit_clock.sdc`` does now. Slack is taken after routing. The
+times, with two to eight threads on a shared machine, are upper bounds.
 
 .. table:: Layout per run, clock 1875 ps
 
-   ======================  ========================  =========  ======  =========  ========  ===  ===================  ===========  ===========================
-   Run                     Unit and share            Synthesis  Cells   Setup, WC  Hold, BC  DRC  Time, peak memory    Commit       Result
-   ======================  ========================  =========  ======  =========  ========  ===  ===================  ===========  ===========================
-   ``mk_ingest``           whole                     4,678      5,768   +845.5 ps  +28.5 ps  0    15 min, 3.1 GB       ``08798f4``  met
-   ``mk_axis_out``         whole, five macros        5,195      8,056   +364.5 ps  +0.1 ps   0    18 min, 4.3 GB       ``08798f4``  met
-   ``mk_ogcorr``           whole                     29,157     31,959  +42.9 ps   +39.4 ps  0    23 min, 8.7 GB       ``08798f4``  met
-   ``mk_calsched``         whole, two macros         9,985      10,496  +59.4 ps   +8.9 ps   0    29 min, 3.8 GB       ``02a4d62``  met, second attempt
-   ``mk_regs``             whole                     29,224     38,724  +81.2 ps   +49.6 ps  0    1 h 7 min, 13.2 GB   ``08798f4``  met
-   ``mk_guard``            whole                     64,963     69,569  +41.7 ps   +25.2 ps  0    1 h 13 min, 21.5 GB  ``7ab2cf1``  met, second attempt
-   ``mk_pbank``            whole                     67,222     77,587  +35.1 ps   +16.2 ps  0    1 h 26 min, 23.0 GB  ``c009974``  met, third attempt
-   ``mk_guard_resid``      ``mk_guard``, 8.9 %       5,650      6,311   +72.2 ps   +45.4 ps  0    1 h 1 min, 2.6 GB    ``10af748``  met, RTL of ``157ea5c``
-   ``mk_pbank_div``        ``mk_pbank``, 9.0 %       6,047      7,478   +688.0 ps  +28.5 ps  0    1 h 29 min, 3.2 GB   ``10af748``  met, RTL of ``157ea5c``
-   ``mk_gsi_agsi_slot1``   ``mk_gsi_stage``, 0.6 %   11,549     11,904  +158.0 ps  +32.0 ps  0    1 h 50 min, 3.9 GB   ``10af748``  met, RTL of ``157ea5c``
-   ``mk_bweq_lane``        ``mk_bweq``, 6.9 %        12,372     13,083  +81.1 ps   +60.7 ps  0    2 h 50 min, 4.4 GB   ``0d1668a``  met
-   ``mk_cos_lookup``       ``mk_farrow_est``, 6.6 %  8,162      8,392   +119.0 ps  +95.6 ps  0    30 min, 4.8 GB       ``0952f7e``  met
-   ``mk_nlms_loop``        ``mk_nlms``, 8.5 %        24,780     25,556  +96.9 ps   +23.9 ps  0    1 h 20 min, 7.3 GB   ``fdf5898``  met, second attempt
-   ``mk_nlms_norm``        ``mk_nlms``, 18.6 %       54,252     57,726  +3.7 ps    +24.9 ps  0    1 h 29 min, 15.3 GB  ``0952f7e``  met
-   ``mk_gsi_pass1_slot2``  ``mk_gsi_stage``, 2.0 %   39,483     43,566  +34.2 ps   +32.9 ps  0    57 min, 11.8 GB      ``6e8736c``  met, second attempt
-   ``mk_gsi_pass2``        ``mk_gsi_stage``, 2.8 %   56,404     57,830  +52.3 ps   +45.2 ps  0    49 min, 15.6 GB      ``6e8736c``  met
-   ``mk_gsi_pass1``        ``mk_gsi_stage``, 2.7 %   54,096     55,678  +349.5 ps  +34.0 ps  0    1 h 5 min, 15.4 GB   ``5848a81``  met, second attempt
-   ======================  ========================  =========  ======  =========  ========  ===  ===================  ===========  ===========================
+   ======================  ===========  ====================  =========  ======  =========  ========  ==========  =========  ===  ===================  ================
+   Run                     Commit       Port delays           Synthesis  Cells   Setup, WC  Hold, BC  Setup, BC   Hold, WC   DRC  Time, peak memory    Result
+   ======================  ===========  ====================  =========  ======  =========  ========  ==========  =========  ===  ===================  ================
+   ``mk_ingest``           ``08798f4``  register pin          4,678      5,768   +845.5 ps  +28.5 ps  +1098.6 ps  +61.3 ps   0    15 min, 3.1 GB       met
+   ``mk_axis_out``         ``08798f4``  register pin          5,195      8,056   +364.5 ps  +0.1 ps   +582.2 ps   +61.7 ps   0    18 min, 4.3 GB       met
+   ``mk_calsched``         ``02a4d62``  register pin          9,985      10,496  +59.4 ps   +8.9 ps   +604.2 ps   +67.4 ps   0    29 min, 3.8 GB       met
+   ``mk_ogcorr``           ``08798f4``  register pin          29,157     31,959  +42.9 ps   +39.4 ps  +886.3 ps   +89.5 ps   0    23 min, 8.7 GB       met
+   ``mk_regs``             ``08798f4``  register pin          29,224     38,724  +81.2 ps   +49.6 ps  +657.7 ps   +103.5 ps  0    1 h 7 min, 13.2 GB   met
+   ``mk_guard``            ``fa552b0``  register pin          76,647     82,641  -77.5 ps   +21.2 ps  not given   not given  0    1 h 18 min, 23.2 GB  setup missed
+   ``mk_guard``            ``7ab2cf1``  register pin          64,963     69,569  +41.7 ps   +25.2 ps  +600.5 ps   +54.0 ps   0    1 h 13 min, 21.5 GB  met, earlier RTL
+   ``mk_pbank``            ``c009974``  register pin          67,222     77,587  +35.1 ps   +16.2 ps  +336.2 ps   +46.7 ps   0    1 h 26 min, 23.0 GB  met
+   ``mk_gsi_pass1``        ``5848a81``  register pin          54,096     55,678  +349.5 ps  +34.0 ps  +708.7 ps   +67.9 ps   0    1 h 5 min, 15.4 GB   met
+   ``mk_gsi_pass1_slot2``  ``6e8736c``  register pin          39,483     43,566  +34.2 ps   +32.9 ps  +842.7 ps   +67.4 ps   0    57 min, 11.8 GB      met, earlier RTL
+   ``mk_guard_resid``      ``10af748``  ideal edge            5,650      6,311   +72.2 ps   +45.4 ps  +618.0 ps   +13.0 ps   0    1 h 1 min, 2.6 GB    met, earlier RTL
+   ``mk_pbank_div``        ``10af748``  ideal edge            6,047      7,478   +688.0 ps  +28.5 ps  +1045.4 ps  +31.9 ps   0    1 h 29 min, 3.2 GB   met
+   ``mk_gsi_agsi_slot1``   ``10af748``  ideal edge            11,549     11,904  +158.0 ps  +32.0 ps  +937.2 ps   +8.5 ps    0    1 h 50 min, 3.9 GB   met
+   ``mk_bweq_lane``        ``0d1668a``  ideal edge            12,372     13,083  +81.1 ps   +60.7 ps  +705.1 ps   +71.6 ps   0    2 h 50 min, 4.4 GB   met
+   ``mk_cos_lookup``       ``0952f7e``  ideal edge            8,162      8,392   +119.0 ps  +95.6 ps  +682.0 ps   +112.2 ps  0    30 min, 4.8 GB       met
+   ``mk_nlms_loop``        ``fdf5898``  ideal at ``m_error``  24,780     25,556  +96.9 ps   +23.9 ps  +910.1 ps   +30.2 ps   0    1 h 20 min, 7.3 GB   met
+   ``mk_nlms_norm``        ``0952f7e``  ideal edge            54,252     57,726  +3.7 ps    +24.9 ps  +739.6 ps   +54.0 ps   0    1 h 29 min, 15.3 GB  met
+   ``mk_gsi_pass2``        ``6e8736c``  ideal at bank terms   56,404     57,830  +52.3 ps   +45.2 ps  +792.8 ps   +40.8 ps   0    49 min, 15.6 GB      met
+   ======================  ===========  ====================  =========  ======  =========  ========  ==========  =========  ===  ===================  ================
 
-The second attempts of ``mk_nlms_loop``, ``mk_gsi_pass1_slot2`` and
-``mk_gsi_pass1`` and the run of ``mk_gsi_pass2`` took the port budget of
-section 7.2.1, and the stage runs had four threads each. The second attempt
-of ``mk_gsi_pass1`` is of the RTL with the register stage on the window
-select (Merak-TIADC Iteration Stage Microarchitecture, section 2), and its
-detailed routing waited 5 minutes for memory, which its time includes. The
-whole ``mk_guard`` ran to global routing with two threads and then on with six
-in the same work folder, and its time is the sum of its steps. The whole
-``mk_pbank`` did the same with four threads and then six. Its detailed routing
-peaked at 23.0 GB, more than the 22 GB that the 24 GB machine leaves free, and
-ran with a 12 GB swap file. The least setup slack of ``mk_ogcorr`` is on an
-input path, from the bank select bit ``s_code_tag[1]`` through the gain
-select, the product and the offset sum into ``g_sat[13].scaled[16]``, and
-that of ``mk_regs`` from ``s_apb_paddr[4]`` through the read multiplexer into
-``s_apb_prdata[15]``. The run of ``mk_calsched`` is of the RTL that holds
-the sequence in a lead decrease, with a hold repair margin of 15 ps
-(``syn/pnr/mk_calsched.mk``), because its first attempt missed hold at the
-write-address pins of a delay line macro by 5.8 ps. Two rows are of earlier
-RTL of their module:
-``mk_guard_resid`` before the outlier test on the folded error (``7ab2cf1``)
-and ``mk_gsi_pass1_slot2`` before the register stage on the window select.
-The whole ``mk_guard`` is of its RTL before the fold measure of the
-out-of-band monitor. On the present RTL it missed setup (section 7.5).
-The first attempts are listed further below. The two corners that fail no run
-are given below where reported.
+The ideal-edge rows leave the insertion delay of the driving registers out of
+the setup check on those ports, so their setup slack does not bound the paths
+from them, and each would fail the present check. Each must be laid out again
+under its present SDC (section 7.2.1). Three rows are of earlier RTL of their
+module. ``mk_guard`` at ``7ab2cf1`` is from before the fold measure of the
+out-of-band monitor (``6ae58eb``), ``mk_guard_resid`` from before the outlier
+test on the folded error (``e6cd8bc``) and ``mk_gsi_pass1_slot2`` from before
+the register stage on the window select (``19f82e7``).
 
-.. table:: Setup at the fast corner and hold at the slow corner
+``mk_guard`` at ``fa552b0`` misses setup at 1,256 endpoints, as read from its
+routed database with OpenSTA. The worst paths run from ``u_oob.reserved_count_reg``
+through the leaky sums of the fold measure into ``u_oob.ratio_reg``, and most
+others from ``cfg_wdog_mult`` through the product with the floor and from
+``nl_test_error`` through the residual test into about 2,400 copy enables of
+the watchdog, each path in one clock.
 
-   ======================  ==========  =========
-   Run                     Setup, BC   Hold, WC
-   ======================  ==========  =========
-   ``mk_ingest``           +1098.6 ps  +61.3 ps
-   ``mk_axis_out``         +582.2 ps   +61.7 ps
-   ``mk_ogcorr``           +886.3 ps   +89.5 ps
-   ``mk_calsched``         +604.2 ps   +67.4 ps
-   ``mk_regs``             +657.7 ps   +103.5 ps
-   ``mk_guard``            +600.5 ps   +54.0 ps
-   ``mk_pbank``            +336.2 ps   +46.7 ps
-   ``mk_guard_resid``      +618.0 ps   +13.0 ps
-   ``mk_pbank_div``        +1045.4 ps  +31.9 ps
-   ``mk_gsi_agsi_slot1``   +937.2 ps   +8.5 ps
-   ``mk_bweq_lane``        +705.1 ps   +71.6 ps
-   ``mk_cos_lookup``       +682.0 ps   +112.2 ps
-   ``mk_nlms_loop``        +910.1 ps   +30.2 ps
-   ``mk_nlms_norm``        +739.6 ps   +54.0 ps
-   ``mk_gsi_pass1_slot2``  +842.7 ps   +67.4 ps
-   ``mk_gsi_pass2``        +792.8 ps   +40.8 ps
-   ``mk_gsi_pass1``        +708.7 ps   +67.9 ps
-   ======================  ==========  =========
+The runs at ``08798f4`` had four threads each, one after the other, the run
+at ``02a4d62`` two, and the stage runs four each. ``mk_guard`` at ``7ab2cf1``
+ran to global routing with two threads and then with six in the same work
+folder, and ``mk_pbank`` with four and then six, so their times are the sums
+of their steps. The detailed routing of ``mk_gsi_pass1`` waited 5 minutes for
+memory, which its time includes. ``mk_pbank`` and ``mk_guard`` at ``fa552b0``
+ran with swap files of 12 GB and 16 GB, because their detailed routing peaked
+above the 22 GB that the 24 GB machine leaves free. After global routing
+``mk_pbank`` missed setup by 1.76 ps at one output port, on the path from the
+input ``gd_rollback`` through the load select, and ``mk_guard`` at
+``7ab2cf1`` by 0.18 ps, and both met after detailed routing. The least setup
+slack of ``mk_ogcorr`` is on an input path, from the bank select bit
+``s_code_tag[1]`` through the gain select, the product and the offset sum into
+``g_sat[13].scaled[16]``, and that of ``mk_regs`` from ``s_apb_paddr[4]``
+through the read multiplexer into ``s_apb_prdata[15]``.
 
-The attempts that gave no layout are listed below, one line each. The
-``DRT-0255`` stops at ``mk_axis_out`` came from macro pins off their tracks
-(section 7.2), and with the old script and the pins off track the same run
-stopped again with ``DRT-0255`` on 4 nets at the flipped macro.
+The earlier attempts that missed are listed below, one line each with its
+figure and cause. The ``DRT-0255`` stops at ``mk_axis_out`` came from
+macro pins off their tracks (section 7.2), and with the old script and the
+pins off track the same run stopped again with ``DRT-0255`` on 4 nets at the
+flipped macro.
 
-.. table:: Failed layout attempts
+.. table:: Missed layout attempts
 
    ========================  ======================  =========================================================================
    Attempt                   Source                  Figure and cause
@@ -681,78 +676,24 @@ stopped again with ``DRT-0255`` on 4 nets at the flipped macro.
    ``mk_guard``, third       ``063dfff``             stopped in detailed routing, setup -108.8 ps after global routing at
                                                      2,403 endpoints from ``cfg_wdog_window`` through the window end into
                                                      the watchdog copies, 76,720 cells
-   ``mk_guard``, fourth      ``fa552b0``             setup -77.5 ps at 1,256 endpoints, worst from ``u_oob.reserved_count_reg``
-                                                     into ``u_oob.ratio_reg``, hold +21.2 ps, 0 DRC, 82,641 cells, 1 h 18 min,
-                                                     23.2 GB with a 16 GB swap file
    ========================  ======================  =========================================================================
 
 7.5 Not Laid Out
 ----------------
 
-The runs below have no layout that meets every check. ``make pnr`` has not
-run as a whole.
+The runs below have no layout, and ``make pnr`` has not run as a whole.
 
-.. table:: Runs without a met layout
+.. table:: Runs without a layout
 
    ======================  ======  ==================================================================
    Run                     Cells   State
    ======================  ======  ==================================================================
-   ``mk_guard``            76,647  setup missed in both attempts on the RTL with the fold measure of the
-                                   out-of-band monitor, by 77.5 ps at best (section 7.4)
-   ``mk_guard_wdog``       13,574  no result of the second attempt
-   ``mk_guard_oob``        45,109  not run (cells before the fold measure)
+   ``mk_guard_wdog``       13,574  no result of the second attempt, laid out inside the whole ``mk_guard``
+   ``mk_guard_oob``        45,109  not run (cells before the fold measure), laid out inside the whole
+                                   ``mk_guard``
    ``mk_gsi_agsi``         96,707  not run, above the memory of detailed routing here
    glue of ``mk_top``      0       instances and wires only, nothing to place
    ======================  ======  ==================================================================
-
-Detailed routing needs about 0.3 MB per cell (15.4 GB for ``mk_gsi_pass1`` at
-55,678 cells, 21.5 GB for ``mk_guard`` at 69,569, 23.0 GB for ``mk_pbank``
-at 77,587 and 23.2 GB for ``mk_guard`` at 82,641), so the runs above 40,000
-cells must each run alone. Of the whole
-``mk_pbank``, the two first attempts stopped after global routing. The third
-has the mean sums over two clocks, the alpha select one stage earlier, the
-products of ``hinv`` split and the load buses taken from the clamped staging
-values without the mode select, with every port of the unit in its old cycle
-(Merak-TIADC Parameter Bank, section 3). After global routing it missed
-setup by 1.76 ps at one output port, on the path from the input
-``gd_rollback`` through the load select, and it met after detailed routing.
-The whole ``mk_guard`` likewise missed by 0.18 ps after global routing at
-``7ab2cf1`` and met after detailed routing.
-
-On the RTL with the fold measure the whole ``mk_guard`` missed setup twice.
-In the third attempt the window end of the watchdog subtracted 1 from
-``cfg_wdog_window`` before its compare, and that path missed at about 2,400
-parameter copies of the watchdog, whose enables it drives. The window is now
-counted from 1, so the port setting goes through one compare only. An
-equivalence proof by k-induction, run outside the tree with the floor
-product cut, and the guard tests show the same outputs in every cycle as
-before. The fourth attempt missed on paths that take one clock each, as read
-from its routed database with OpenSTA. These are the divergence decision,
-which multiplies the floor by ``cfg_wdog_mult`` and takes the residual from
-``nl_test_error``, into the same copy enables, and the ratio compare of the
-fold measure from its leaky sums. Each needs a register stage that keeps the
-cycles of the Merak-TIADC Estimator specification, sections 7.6 and 7.8.
-None has been made.
-
-The runs below have a layout only under port delays taken from the ideal
-clock edge, so their setup figures of section 7.4 leave out the insertion delay
-of the driving registers on the ports listed. Each must be laid out again under
-its present SDC before its setup figure bounds the paths from those ports.
-
-.. table:: Runs laid out with port delays from the ideal edge
-
-   ======================  ===========  ==========================================================
-   Run                     Commit       Ports timed from the ideal edge, state
-   ======================  ===========  ==========================================================
-   ``mk_guard_resid``      ``10af748``  every port, not run again, RTL of ``157ea5c``
-   ``mk_pbank_div``        ``10af748``  every port, not run again, RTL of ``157ea5c``
-   ``mk_gsi_agsi_slot1``   ``10af748``  every port, not run again, RTL of ``157ea5c``
-   ``mk_bweq_lane``        ``0d1668a``  every port, not run again
-   ``mk_cos_lookup``       ``0952f7e``  every port, not run again
-   ``mk_nlms_norm``        ``0952f7e``  every port, not run again
-   ``mk_nlms_loop``        ``fdf5898``  ``m_error``, not run again
-   ``mk_gsi_pass2``        ``6e8736c``  bank terms, not run again
-   ======================  ===========  ==========================================================
 
 8. Mutation Testing
 ===================

@@ -206,13 +206,12 @@ are reported without failing it. The open items are listed in the table.
        6.5, comes from one ``make synth`` at commit ``aa03c9c``, and no
        ``make synth`` has run as a whole since. Every netlist of the present
        RTL has been timed by its own target instead (section 6.6). Every
-       unit was timed at both corners by ``make synth-unit``. The stage was
-       timed by ``make synth-stage-sta`` (+258.0 ps of setup at the slow
-       corner, and every kept module) and ``make synth-stage-hold`` (+36.7 ps
-       of hold at the fast corner). The glue was timed against the unit
-       boundaries by ``make synth-glue-sta`` (+1253.1 ps of setup, +21.7 ps
-       of hold). All of them meet both checks, except the hold of
-       ``mk_axis_out`` at its macro write pins with ideal clocks (-1.4 ps).
+       unit was timed at both corners by ``make synth-unit``, the stage with
+       every kept module by ``make synth-stage-sta`` and ``make
+       synth-stage-hold``, and the glue against the unit boundaries by ``make
+       synth-glue-sta``. All of them meet both checks, except the hold of
+       ``mk_axis_out`` at its macro write pins with ideal clocks and the
+       setup of ``mk_guard``.
        What has not run on the present RTL is ``make synth`` as one run,
        with its steps side by side, so its wall-clock time and the step
        times of its table are not measured. The limits of section 6.4 still
@@ -233,8 +232,10 @@ are reported without failing it. The open items are listed in the table.
        corner only. The layout check fails a run on those two only, and
        reports setup at the fast corner and hold at the slow corner without
        failing it (Merak-TIADC Build and Check Flow, sections 6.4 and 7.3).
-       These two figures are given for every completed layout. No synthesis
-       target fails on a negative slack, so its table must be read.
+       These two figures are given for every completed layout but the whole
+       ``mk_guard`` of the present RTL, for which they were not reported
+       (section 7.4). No synthesis target fails on a negative slack, so its
+       table must be read.
    * - The register-file macro views are incomplete
      - ``fakeregfile_64x64`` has one typical Liberty view (25 C, 0.7 V),
        which both corners read, so its own delays and setup and hold figures
@@ -242,50 +243,36 @@ are reported without failing it. The open items are listed in the table.
        and taken as active high, because neither the Liberty nor the LEF
        view of the platform states its polarity.
    * - Layout covers part of the design
-     - Seventeen runs met every layout check in force when they ran
-       (Merak-TIADC Build and Check Flow, section 7.4): ``mk_ingest``,
-       ``mk_axis_out``, ``mk_ogcorr``, ``mk_regs``, ``mk_calsched``,
-       ``mk_guard`` and ``mk_pbank`` whole, and
-       ``mk_guard_resid``, ``mk_pbank_div``, ``mk_cos_lookup``,
-       ``mk_nlms_loop``, ``mk_nlms_norm``, ``mk_bweq_lane``, ``mk_gsi_agsi`` at
-       one slot, Pass 1 slots 0 and 2 and one Pass 2 lane (9.0 % of
-       ``mk_pbank``, 6.6 % of ``mk_farrow_est``, 8.5 % and 18.6 % of
-       ``mk_nlms``, 6.9 % of ``mk_bweq``, 0.6 %, 2.7 %, 2.0 % and 2.8 % of the
-       stage). Eight of the module runs, listed in the next entry, took port
-       delays from the ideal clock edge and would fail the present check of
-       ``scripts/pnr_table.py`` (section 7.3). The layouts of
-       ``mk_guard_resid``, Pass 1 slot 2 and the whole ``mk_guard`` are of
-       earlier RTL of their module. The present ``mk_guard`` missed setup in
-       both of its layout attempts (next entry). ``make pnr`` has not run
-       as a whole, only each of its runs on its own. The runs of
-       ``mk_guard_wdog`` and ``mk_guard_oob`` alone have no result, and these
-       modules are laid out inside the whole ``mk_guard``. aGSI at three slots
-       has no result, and Pass 1 slot 1 has no run.
-       ``mk_farrow_est``, ``mk_nlms``, ``mk_bweq`` and the stage have no run as
-       whole units, and their logic outside the laid-out modules has no
-       layout (section 7.5).
+     - Seven units are laid out whole and ``mk_farrow_est``, ``mk_nlms``,
+       ``mk_bweq`` and the stage only as some of their modules (Merak-TIADC
+       Build and Check Flow, section 7.1), so the rest of their logic, stages
+       2 to 6 and the glue have no layout. ``mk_guard_wdog`` and
+       ``mk_guard_oob`` are laid out only inside the whole ``mk_guard``,
+       ``mk_gsi_agsi`` at three slots has no result and Pass 1 slot 1 has no
+       run (section 7.5). ``make pnr`` has not run as a whole, only each of
+       its runs on its own.
+   * - Eight module layouts met only with port delays from the ideal clock
+       edge
+     - Every run config now takes its port delays from a register clock pin
+       of the run, because the registers on the far side of a port are
+       clocked as late as those of the run (Merak-TIADC Build and Check Flow,
+       section 7.2.1). Eight module runs met under the SDC of an earlier
+       commit, which took some or all port delays from the ideal edge, so
+       their setup slack leaves out the insertion delay of the driving
+       registers on those ports and each would fail the present check of
+       ``scripts/pnr_table.py``. None of them has been laid out again. The
+       runs and their ports are listed in section 7.4, which also names the
+       three met layouts of earlier RTL of their module.
    * - ``mk_guard`` misses setup
      - With the fold measure of the out-of-band monitor, ``make synth-unit
-       UNIT=mk_guard`` at ``fa552b0`` misses setup by 39.6 ps at 5 endpoints
-       (``u_oob.ratio_reg``, the mean of ``u_resid`` and two tap products),
-       and ``make pnr-unit RUN=mk_guard`` missed by 77.5 ps at 1,256
-       endpoints in its second attempt on this RTL, with hold +21.2 ps and 0
-       DRC. The divergence decision of the watchdog takes ``cfg_wdog_mult``
-       through the product with the floor, and ``nl_test_error`` through the
-       residual, to about 2,400 copy enables in one clock, and the ratio
-       compare of the fold measure takes its four leaky sums in one clock.
-       No register stage has been added to these paths (Merak-TIADC Build
-       and Check Flow, section 7.5).
-   * - Some layouts took their port delays from the ideal clock edge
-     - Every layout run now takes its port delays from a register clock pin
-       of the run, because the registers on the far side of a port are
-       clocked as late as those of the run (Merak-TIADC Build and Check
-       Flow, section 7.2.1). The layouts of ``mk_guard_resid``, ``mk_pbank_div``, ``mk_gsi_agsi`` at one slot,
-       ``mk_bweq_lane``, ``mk_cos_lookup`` and ``mk_nlms_norm`` took every
-       port delay from the ideal edge, and those of ``mk_nlms_loop`` and the
-       Pass 2 lane took ``m_error`` and the bank terms from it, so their
-       setup slack leaves out the insertion delay of the driving registers on
-       those ports (section 7.5). None of them has been laid out again.
+       UNIT=mk_guard`` misses setup at the ratio compare of the fold measure,
+       the running mean of the residual test and two tap products, and the
+       whole-unit layout also at the divergence decision of the watchdog,
+       which takes ``cfg_wdog_mult`` through the product with the floor and
+       ``nl_test_error`` through the residual into about 2,400 copy enables
+       in one clock. Hold is met in both. The figures are in the Merak-TIADC
+       Build and Check Flow, sections 6.6 and 7.4. No register stage has been
+       added to these paths.
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit

@@ -110,8 +110,8 @@ and aGSI unit kept as modules, and no path is timed through two units.
 `syn/config.mk`, and takes every port delay from a register clock pin of the
 run, with the budgets of `syn/constraint.sdc` or a port budget of its own. The units of up to 70,000 cells run whole (`mk_ingest`,
 `mk_axis_out`, `mk_calsched`, `mk_ogcorr`, `mk_regs` and `mk_pbank`), and
-`mk_guard` at 76,647 cells also runs whole, with a swap file for its 23.2 GB
-of detailed routing. `mk_farrow_est`, `mk_nlms`, `mk_bweq` and the stage have no
+`mk_guard`, above that count, also runs whole, with a swap file for its
+detailed routing. `mk_farrow_est`, `mk_nlms`, `mk_bweq` and the stage have no
 parameter for fewer lanes or slots and run as their modules. Their
 other logic, stages 2 to 6 and the glue have no layout.
 
@@ -144,15 +144,11 @@ their figures were not recorded. The full tables are in the Merak-TIADC Verifica
 | Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | `aa9fb0e` |
 | CI time | at most two hours on two cores, aims at half an hour | 18 min on eight cores; on two cores 28 min at `a8c39e2`, not measured since | `.ci/run` | `aa9fb0e` |
 | Synthesis, one whole run | full-size design synthesized and timed, failing paths fixed in the RTL | every unit and the stage met, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 and +36.7 ps, 1 h 2 min, 6.2 GB peak | `make synth` | `aa03c9c` |
-| Synthesis, units of the present RTL | as above | both corners met in every unit but `mk_axis_out`, whose macro write pins miss hold by 1.4 ps with ideal clocks, and `mk_guard`, which misses setup at 5 endpoints outside the watchdog; `mk_regs` 29,224 cells at +716.0 and +47.4 ps, `mk_guard` 76,647 cells at -39.6 and +36.7 ps, `mk_pbank` 67,222 cells at +428.1 and +36.7 ps, `mk_calsched` 9,985 cells at +309.2 and +1.4 ps | `make synth-unit UNIT=<unit>` | `0952f7e`, `mk_regs` at `2ab3d29`, `mk_pbank` at `c009974`, `mk_calsched` at `b9e73f2`, `mk_guard` at `fa552b0` |
+| Synthesis, units of the present RTL | as above | both corners met in every unit but `mk_axis_out`, whose macro write pins miss hold by 1.4 ps with ideal clocks, and `mk_guard`, which misses setup (row below); `mk_regs` 29,224 cells at +716.0 and +47.4 ps, `mk_pbank` 67,222 cells at +428.1 and +36.7 ps, `mk_calsched` 9,985 cells at +309.2 and +1.4 ps | `make synth-unit UNIT=<unit>` | `0952f7e`, `mk_regs` at `2ab3d29`, `mk_pbank` at `c009974`, `mk_calsched` at `b9e73f2` |
 | Synthesis, stage and glue of the present RTL | as above | stage 1,911,275 cells at +258.0 and +36.7 ps, glue at +1253.1 and +21.7 ps | `make synth-stage-netlist`, `make synth-glue-netlist`, then `make synth-stage-sta`, `make synth-stage-hold`, `make synth-glue-sta` | stage at `19f82e7`, glue made at `0952f7e` and timed at `d666040` |
-| Layout, met | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | 17 runs met with 0 DRC, seven whole units (`mk_guard` of its RTL before the fold measure) and ten modules, least setup slack +3.7 ps (`mk_nlms_norm`), least hold slack +0.1 ps (`mk_axis_out`) | `make pnr-unit RUN=<run>`, with `make pnr-budget RUN=<run>` first for the four runs with a port budget | RTL of `157ea5c` and config of `10af748` (`mk_guard_resid`, `mk_pbank_div`, `mk_gsi_agsi_slot1`), `0d1668a` (`mk_bweq_lane`), `0952f7e` (`mk_cos_lookup`, `mk_nlms_norm`), `fdf5898` (`mk_nlms_loop`), `6e8736c` (`mk_gsi_pass1_slot2`, `mk_gsi_pass2`), `08798f4` (`mk_ingest`, `mk_axis_out`, `mk_ogcorr`, `mk_regs`), `02a4d62` (`mk_calsched`), `5848a81` (`mk_gsi_pass1`), `7ab2cf1` (`mk_guard`), `c009974` (`mk_pbank`) |
-| Layout, port delays from a register clock pin | as above | `mk_ingest`, `mk_axis_out`, `mk_ogcorr` and `mk_regs` met again with every port delay taken from a register clock pin: `mk_ingest` setup +845.5 ps, hold +28.5 ps, 0 DRC, 5,768 cells; `mk_axis_out` setup +364.5 ps, hold +0.1 ps, 0 DRC, 8,056 cells; `mk_ogcorr` setup +42.9 ps (from the bank select bit `s_code_tag[1]` through the gain select, product and offset sum), hold +39.4 ps, 0 DRC, 31,959 cells; `mk_regs` setup +81.2 ps (from `s_apb_paddr` through the read multiplexer), hold +49.6 ps, 0 DRC, 38,724 cells, 13.2 GB; `mk_calsched` met in the second attempt on its RTL with the held sequence, with a hold repair margin of 15 ps after the first missed hold by 5.8 ps at a delay line macro: setup +59.4 ps, hold +8.9 ps, 0 DRC, 10,496 cells; `mk_guard`, `mk_pbank` and the Pass 1 runs were already laid out so; the other module layouts took some or all port delays from the ideal clock edge and have not run again | `make pnr-unit RUN=<run>` | `08798f4`, `mk_calsched` at `02a4d62` |
-| Layout, earlier RTL | as above | the `mk_guard_resid` and `mk_gsi_pass1_slot2` layouts are of their RTL before the outlier test on the folded error and the register stage on the Pass 1 window select, and the whole `mk_guard` of its RTL before the fold measure of the out-of-band monitor | `make pnr-unit RUN=<run>` | as above |
-| Layout, `mk_guard` of the present RTL | as above | missed in two attempts: setup -77.5 ps at 1,256 endpoints, worst from the leaky sums of the fold measure into its ratio compare, most of the others from `cfg_wdog_mult` and `nl_test_error` into the watchdog copies, hold +21.2 ps, 0 DRC, 82,641 cells, 1 h 18 min, 23.2 GB with a swap file; the first attempt, before the watchdog window was counted from 1, was stopped after global routing at -108.8 ps | `make pnr-unit RUN=mk_guard` | `fa552b0`, first attempt at `063dfff` |
-| Layout, `mk_guard` and `mk_pbank` whole | as above | `mk_guard` met in the second attempt, after the outlier test was moved off the watchdog path: setup +41.7 ps, hold +25.2 ps, 0 DRC, 69,569 cells, 21.5 GB; `mk_pbank` met in the third attempt, after the first two stopped at global routing and the mean sums, products and load buses gained registers: setup +35.1 ps, hold +16.2 ps, 0 DRC, 77,587 cells, 23.0 GB (with a swap file) | `make pnr-unit RUN=mk_guard`, `make pnr-unit RUN=mk_pbank` | `7ab2cf1`, `c009974` |
-| Layout, `mk_gsi_pass1` (Pass 1 slot 0, 2.7 % of the stage) | as above | met in the second attempt, after a register stage on the window select: setup +349.5 ps, hold +34.0 ps, 0 DRC, 55,678 cells (the first attempt missed setup by 198.0 ps from the lane select) | `make pnr-budget RUN=mk_gsi_pass1`, `make pnr-unit RUN=mk_gsi_pass1` | `5848a81` |
-| Layout, other modules | as above | `mk_guard_wdog` and `mk_guard_oob` alone have no result and are laid out inside the whole `mk_guard`; `mk_gsi_agsi` at three slots and Pass 1 slot 1 were not run | `make pnr-unit RUN=<run>` | none |
+| Layout, port delays from a register clock pin | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | `mk_ingest`, `mk_axis_out`, `mk_calsched`, `mk_ogcorr`, `mk_regs`, `mk_pbank` and Pass 1 slot 0 met on the present RTL with 0 DRC, least setup slack +35.1 ps (`mk_pbank`) and least hold slack +0.1 ps (`mk_axis_out`), and `mk_guard` and Pass 1 slot 2 met on earlier RTL (Merak-TIADC Build and Check Flow, section 7.4, Results) | `make pnr-unit RUN=<run>`, with `make pnr-budget RUN=<run>` first for the Pass 1 runs | `08798f4`, `02a4d62`, `c009974`, `5848a81`, earlier RTL at `7ab2cf1` and `6e8736c` |
+| Layout, port delays from the ideal clock edge | as above | eight module runs met with 0 DRC only under the SDC of an earlier commit, which took some or all port delays from the ideal clock edge, so each would fail the present check: `mk_guard_resid` (of earlier RTL), `mk_pbank_div`, `mk_gsi_agsi` at one slot, `mk_bweq_lane`, `mk_cos_lookup`, `mk_nlms_loop`, `mk_nlms_norm` and one Pass 2 lane, least setup slack +3.7 ps (`mk_nlms_norm`), least hold slack +23.9 ps (`mk_nlms_loop`), each with its ports in the Build and Check Flow, section 7.4 | `make pnr-unit RUN=<run>`, with `make pnr-budget RUN=<run>` first for `mk_nlms_loop` and `mk_gsi_pass2` | `10af748`, `0d1668a`, `0952f7e`, `fdf5898`, `6e8736c` |
+| `mk_guard` of the present RTL | synthesis and layout as above | setup missed, 76,647 cells at -39.6 and +36.7 ps in synthesis, and 82,641 cells at -77.5 and +21.2 ps with 0 DRC in layout | `make synth-unit UNIT=mk_guard`, `make pnr-unit RUN=mk_guard` | `fa552b0` |
 | Gate level, unit netlists and glue | the netlist passes one top-level test | `top.smoke`, `top.mode_change`, `top.bandwidth` and `top.apb_read_timing` exact with every unit netlist and the glue, `top.soak` exact with `mk_farrow_est` and `mk_bweq` | `make gate` | `d666040`, `mk_regs` at `2ab3d29`, `mk_pbank` at `c009974`, `mk_calsched` at `b9e73f2`, `mk_guard` at `fa552b0` |
 | Gate level, stage netlist | as above | the four tests exact with the own module and Pass 1 slots 0 to 2 of the present stage netlist, `top.smoke` and `top.mode_change` exact with the aGSI and Pass 2 modules of the netlist before the window register | `make gate GATE_UNITS=stage.<part>` | `5848a81`, `a8c39e2`; aGSI and Pass 2 at `0952f7e`, `d666040` |
 | X-start | from X in Icarus, every control output known after reset | passed with resets of one and four edges for every unit netlist, the own module of the stage and the glue wiring | `make gate-reset` | `d6e63f4`, `14a9fe4`, `2ab3d29`, `c009974`, `5848a81`, `b9e73f2`, `fa552b0`, the glue before `d6e63f4` |
@@ -167,9 +163,9 @@ paper, which miss the target 2 figure while their output equals the model,
 and `top.guard_oob_band_082`, a tone at 0.82 pi that the out-of-band monitor
 does not flag.
 In the bandwidth model target 2 is met only at its own reference frequency.
-The eight module layouts whose port delays were taken from the ideal clock edge (`mk_guard_resid`, `mk_pbank_div`, `mk_gsi_agsi` at one slot, `mk_bweq_lane`, `mk_cos_lookup`, `mk_nlms_norm`, `mk_nlms_loop` and the Pass 2 lane) have not been laid out again with port delays from a register clock pin.
-`mk_guard` misses setup at synthesis by 39.6 ps and in layout by 77.5 ps on paths that take one clock each.
-The layouts of section 4 that are of earlier RTL or have no run, the CI time against
+The eight module layouts of section 4 with port delays from the ideal clock
+edge have not been laid out again, and `mk_guard` misses setup in synthesis
+and in layout. The layouts of earlier RTL, the logic without a layout, the CI time against
 its half-hour aim and the gate-level runs, which cover the design one part at
 a time, are open as well. Cascaded timing and bandwidth compensation, the first item
 of the later work, is not built.

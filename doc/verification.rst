@@ -437,6 +437,34 @@ checks. Each is also compared with the bit-accurate model.
    * - ``guard_reacquire``
      - block valid low for 40 clocks, then every offset steps by 5e-3
      - restart of acquisition without software, convergence
+   * - ``guard_wdog_window1``
+     - noisy plant, recommended guard settings with ``REJECT_RESTART`` 0,
+       window lowered from 1,024 clocks to 1 below its count, seven
+       ``WDOG_MULT`` pulses of 1 for the cycles ``E`` and ``L``, placed 1 to
+       3 clocks after a commanded flip to each bank, then a window lowered
+       from 1,024 to 128 below its count with ``WDOG_MULT`` 1
+     - every step of the watchdog of the Estimator specification, section
+       7.6, matches ``RESIDUAL_FLOOR`` and ``inc_freeze`` at the ports of
+       mk_guard; at least 1,000 decisions in consecutive cycles, 7
+       divergences right after a clean window end, the copies of the flip
+       cycle and of the cycle after it loaded for both banks, and ``LIVE``
+       alpha after each load equal to the bank snapshot of its capture cycle
+   * - ``guard_wdog_commit_pending``
+     - settings of ``guard_wdog_window1`` with a window of 200 clocks and
+       ``WDOG_MULT`` 1 written inside it, and a command commit that would
+       start in ``L``, one held by the hold-off of a flip 60 clocks before
+       ``L``, and one running since 20 clocks before ``L``
+     - rollback load in ``L``, the held commits started in ``L+1`` and in
+       the first cycle after the hold-off, the running one flipped and the
+       requested one started after its hold-off, the bank of the commit
+       started in ``L+1`` equal to the copy loaded
+   * - ``guard_oob_thresh``
+     - settings of ``guard_oob_band`` with the tone at 0.95 pi, and
+       ``OOB_THRESH`` written while the fold measure flags it: 0, all ones,
+       1 and powers of two from 2^14 to 2^27, each followed by 0x4E20
+     - at least four writes while ``OOB`` is set with ``P`` at or below
+       ``OOB_THRESH``, one of them to 0, ``OOB`` clear after every cycle with
+       ``OOB_THRESH`` 0, at least eight changes of ``OOB``, flagged beats
    * - ``branch_outlier_run``
      - recommended guard settings with ``REJECT_RESTART`` 0, an offset step
        of 0.01 that makes every tested slot an outlier for 2,100 clocks, then
@@ -703,6 +731,12 @@ not reached.
      - ``branch_outlier_run``
    * - guard step backoff held at 7
      - ``branch_backoff``
+   * - guard window of one clock with rollbacks
+     - ``guard_wdog_window1``
+   * - guard rollback with a commit pending
+     - ``guard_wdog_commit_pending``
+   * - guard OOB_THRESH written while the fold measure flags
+     - ``guard_oob_thresh``
 
 No legal ``TRIM_AMP`` brings a reference term ``u_l`` to its limit
 (Merak-TIADC Estimator, section 10.3), so the plan has no cover point for

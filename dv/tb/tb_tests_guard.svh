@@ -622,3 +622,325 @@ task automatic test_guard_oob_inband();
   if (irq) env.error("in band: irq high");
   finish();
 endtask
+
+// -----------------------------------------------------------------------------
+// Watchdog cycles at the ports of mk_guard
+// -----------------------------------------------------------------------------
+// A command write with its access phase in cycle a flips the bank in a + 63
+// (Parameter Bank specification, sections 2.2 and 4).
+localparam int COMMIT_FLIP = 63;
+localparam int COMMIT_START = 2;
+localparam int COMMIT_SPAN = 61;
+// Clocks for the commit that a rollback requests and its hold-off
+localparam int ROLLBACK_SETTLE = 420;
+// Lanes whose LIVE alpha is read before the first write-back after a load
+localparam int LOAD_READS = 10;
+
+task automatic wait_request(tb_apb_request req);
+  while (!req.done) @(posedge clk);
+endtask
+
+task automatic expect_probe_clean(string what);
+  if (gp_errors != 0)
+    env.error($sformatf("%s: %0d differences between the watchdog ports and section 7.6", what,
+                        gp_errors));
+endtask
+
+// Last flip at or before a block cycle, -1 for none
+function automatic int flip_before(longint at);
+  for (int i = gp_flip.size() - 1; i >= 0; i--) if (gp_flip[i] <= at) return i;
+  return -1;
+endfunction
+
+// LIVE alpha of the first lanes right after the load of gp_load[index]
+// against the bank snapshot that the probe saw in the capture cycle
+task automatic expect_loaded_copy(int index, string what);
+  bit [31:0] word;
+  longint capture = gp_load_capture[index];
+  if (!gp_capture_alpha.exists(capture)) begin
+    env.error($sformatf("%s: no capture recorded for the load in cycle %0d", what,
+                        gp_load[index]));
+    return;
+  end
+  for (int k = 0; k < LOAD_READS; k++) begin
+    apb_read(REG_LIVE_BASE + 12'(16 * k), word);
+    if (env.model_cycle() > gp_load[index] + 28)
+      env.error($sformatf("%s: LIVE read in cycle %0d, after the first write-back", what,
+                          env.model_cycle()));
+    if (word[23:0] != gp_capture_alpha[capture][24*k+:24]) begin
+      env.error($sformatf("%s: LIVE alpha %0d reads %h after the load in cycle %0d, snapshot of cycle %0d holds %h",
+                          what, k, word[23:0], gp_load[index], capture,
+                          gp_capture_alpha[capture][24*k+:24]));
+      break;
+    end
+  end
+endtask
+
+// Converged plant with thermal noise, so that R stays above the level of 64,
+// the guard on and timer commits stopped
+task automatic watchdog_start(string what, int window);
+  env.conv.paper_vectors();
+  env.conv.multitone(0.95);
+  plant_noise(what);
+  start();
+  guard_settings(window);
+  apb_write(REG_REJECT_RESTART, 0);
+  setup_reference(7);
+  apb_write(REG_COMMIT_INTERVAL, 128);
+  apb_write(REG_CTRL, ctrl_word(MODE_AUTO));
+  tick(2400);
+  expect_acquisition(0, what);
+  apb_write(REG_COMMIT_INTERVAL, 32'h000F_FFFF);
+  tick(300);
+  if (gp_first) env.error($sformatf("%s: watchdog not armed", what));
+endtask
+
+// WDOG_WINDOW 1: every armed cycle decides and moves the floor. A WDOG_MULT
+// of 1 for the cycles E and L gives one divergence, placed 1 to 3 cycles
+// after a commit flip in each direction, so that the copy loaded is the one
+// captured in the cycle before the flip, in the flip cycle or in the cycle
+// after it. The lowered windows and the WDOG_MULT pulses each act first in
+// a decision cycle.
+task automatic test_guard_wdog_window1();
+  tb_apb_request req, pulse[2];
+  longint flip_at, target, adjust, loads, capture;
+  int index, offset;
+  bit hit[2][3];
+  string what = "window 1";
+  env.budget = 9500;
+  watchdog_start(what, 32'h400);
+
+  // Window lowered below the running count, then every armed cycle decides
+  while (gp_wcnt < 100) tick();
+  apb_write(REG_WDOG_WINDOW, 1);
+  tick(20);
+
+  adjust = 0;
+  for (int round = 0; round < 3; round++) begin
+    for (int k = 1; k <= 3; k++) begin
+      if (round == 0 && k > 1) break;
+      req = env.apb.post(1, REG_CMD, 1 << CMD_COMMIT, 4'hF, env.cycle);
+      wait_request(req);
+      flip_at = req.access_cycle + COMMIT_FLIP;
+      target = flip_at + k + adjust;
+      loads = gp_load.size();
+      pulse[0] = env.apb.post(1, REG_WDOG_MULT, 1, 4'hF, target - 2);
+      pulse[1] = env.apb.post(1, REG_WDOG_MULT, 32'h40, 4'hF, target - 2);
+      wait_request(pulse[1]);
+      tick();
+      if (gp_load.size() != loads + 1) begin
+        env.error($sformatf("%s: %0d rollback loads for the pulse aimed at cycle %0d", what,
+                            gp_load.size() - loads, target - env.reset_end));
+        tick(ROLLBACK_SETTLE);
+        continue;
+      end
+      expect_loaded_copy(loads, what);
+
+      // The first pulse calibrates the cycle of the WDOG_MULT write
+      if (round == 0) adjust = target - env.reset_end - (gp_load[loads] - 1);
+      capture = gp_load_capture[loads];
+      index = flip_before(capture);
+      offset = index < 0 ? 99 : int'(capture - gp_flip[index]);
+      $display("%s: divergence in cycle %0d, copy of cycle %0d loaded, %0d after the flip to bank %0d",
+               what, gp_load[loads] - 1, capture, offset, index < 0 ? -1 : gp_flip_bank[index]);
+      if (round > 0 && offset >= -1 && offset <= 1) hit[gp_flip_bank[index]][offset+1] = 1;
+      tick(ROLLBACK_SETTLE);
+    end
+
+    // One more flip, so that the next round flips the other way
+    if (round == 1) begin
+      apb_write(REG_CMD, 1 << CMD_COMMIT);
+      tick(ROLLBACK_SETTLE);
+    end
+  end
+
+  // A longer window, then one lowered below its count with WDOG_MULT 1 set
+  // ahead, which diverges in the first cycle of the new window
+  apb_write(REG_WDOG_WINDOW, 32'h400);
+  while (gp_wcnt < 300) tick();
+  apb_write(REG_WDOG_MULT, 1);
+  loads = gp_load.size();
+  apb_write(REG_WDOG_WINDOW, 32'h80);
+  tick(4);
+  apb_write(REG_WDOG_MULT, 32'h40);
+  tick();
+  if (gp_load.size() != loads + 1)
+    env.error($sformatf("%s: %0d rollback loads after the window was lowered", what,
+                        gp_load.size() - loads));
+  tick(ROLLBACK_SETTLE);
+
+  $display("%s: %0d decisions, %0d in consecutive cycles, %0d floor moves at window 1", what,
+           gp_decisions, gp_consecutive, gp_window1_floor_moves);
+  $display("%s: %0d divergences (%0d at window 1, %0d right after a clean end), %0d loads",
+           what, gp_divergences, gp_window1_divergences, gp_diverge_after_clean, gp_load.size());
+  $display("%s: %0d decisions in the first cycle of a new WDOG_MULT, %0d of a new WDOG_WINDOW",
+           what, gp_mult_at_decision, gp_window_at_decision);
+  foreach (hit[bank, slot])
+  $display("%s: copy of flip cycle %0d to bank %0d loaded: %0d", what, slot - 1, bank,
+           hit[bank][slot]);
+  expect_probe_clean(what);
+  if (gp_consecutive < 1000 || gp_window1_floor_moves < 100)
+    env.error($sformatf("%s: %0d consecutive decisions and %0d floor moves", what,
+                        gp_consecutive, gp_window1_floor_moves));
+  if (gp_window1_divergences < 7 || gp_diverge_after_clean < 7)
+    env.error($sformatf("%s: %0d divergences at window 1, %0d right after a clean end", what,
+                        gp_window1_divergences, gp_diverge_after_clean));
+  if (gp_mult_at_decision < 14 || gp_window_at_decision < 2)
+    env.error($sformatf("%s: %0d WDOG_MULT and %0d WDOG_WINDOW writes first act in a decision",
+                        what, gp_mult_at_decision, gp_window_at_decision));
+  for (int bank = 0; bank < 2; bank++)
+    for (int slot = 1; slot < 3; slot++)
+      if (!hit[bank][slot])
+        env.error($sformatf("%s: no copy of flip cycle %0d to bank %0d loaded", what, slot - 1,
+                            bank));
+  env.cover_hit("guard window of one clock with rollbacks");
+  finish();
+endtask
+
+// A rollback while a commit is pending: one that would start in L, one held
+// by the hold-off of the flip before, and one running since before L. The
+// natural window end is the decision, with WDOG_MULT 1 written within the
+// window, so the bus is free for the command writes around it.
+task automatic test_guard_wdog_commit_pending();
+  localparam int WINDOW = 200;
+  tb_apb_request req;
+  longint decision, target, start_at, loads, flips, load_at;
+  int index;
+  bit seen[3];
+  string what = "commit pending";
+  string names[3] = '{"start in L", "hold-off", "commit running"};
+  env.budget = 8000;
+  watchdog_start(what, WINDOW);
+  for (int scenario = 0; scenario < 3; scenario++) begin
+    decision = gp_decisions;
+    while (gp_decisions == decision) tick();
+    target = gp_decided_at + WINDOW + env.reset_end;
+    apb_write(REG_WDOG_MULT, 1);
+    loads = gp_load.size();
+    flips = gp_flip.size();
+    case (scenario)
+      0: begin
+        req = env.apb.post(1, REG_CMD, 1 << CMD_COMMIT, 4'hF, target - 2);
+        wait_request(req);
+      end
+      1: begin
+        req = env.apb.post(1, REG_CMD, 1 << CMD_COMMIT, 4'hF, target - 123);
+        wait_request(req);
+        req = env.apb.post(1, REG_CMD, 1 << CMD_COMMIT, 4'hF, req.access_cycle + COMMIT_FLIP + 9);
+        wait_request(req);
+      end
+      default: begin
+        req = env.apb.post(1, REG_CMD, 1 << CMD_COMMIT, 4'hF, target - 22);
+        wait_request(req);
+      end
+    endcase
+    while (env.cycle <= target + 1) tick();
+    apb_write(REG_WDOG_MULT, 32'h40);
+    tick();
+    if (gp_load.size() != loads + 1 || gp_load[gp_load.size()-1] != target - env.reset_end + 1) begin
+      env.error($sformatf("%s, %s: no rollback load in cycle %0d", what, names[scenario],
+                          target - env.reset_end + 1));
+      tick(ROLLBACK_SETTLE);
+      continue;
+    end
+    load_at = gp_load[loads];
+    expect_loaded_copy(loads, what);
+    tick(ROLLBACK_SETTLE);
+
+    // Flips after the command writes: the next start after L must follow L
+    index = flip_before(load_at);
+    for (int i = int'(flips); i < gp_flip.size(); i++)
+      $display("%s, %s: flip in cycle %0d (start %0d), load in cycle %0d", what, names[scenario],
+               gp_flip[i], gp_flip[i] - COMMIT_SPAN, load_at);
+    start_at = -1;
+    for (int i = int'(flips); i < gp_flip.size(); i++)
+      if (gp_flip[i] - COMMIT_SPAN > load_at) begin
+        start_at = gp_flip[i] - COMMIT_SPAN;
+        index = i;
+        break;
+      end
+    if (start_at < 0) begin
+      env.error($sformatf("%s, %s: no commit started after the load", what, names[scenario]));
+      continue;
+    end
+    case (scenario)
+      0: begin
+        // Held in L by the rollback, started in L+1 with the loaded state
+        seen[0] = start_at == load_at + 1;
+        if (gp_flip_alpha[index] != gp_capture_alpha[gp_load_capture[loads]])
+          env.error($sformatf("%s: bank of the commit started in L+1 differs from the copy loaded",
+                              what));
+      end
+      1: begin
+        // Pending behind the hold-off of a flip within 128 clocks before L
+        seen[1] = gp_flip.size() > flips && gp_flip[flips] < load_at
+                  && gp_flip[flips] + 128 > load_at && start_at == gp_flip[flips] + 128;
+      end
+      default: begin
+        // Started before L, flipped after it, and the requested one followed
+        seen[2] = gp_flip.size() > flips + 1 && gp_flip[flips] - COMMIT_SPAN < load_at
+                  && gp_flip[flips] > load_at && start_at >= gp_flip[flips] + 128;
+      end
+    endcase
+    $display("%s, %s: load in cycle %0d, next start in cycle %0d, case seen %0d", what,
+             names[scenario], load_at, start_at, seen[scenario]);
+    if (!seen[scenario])
+      env.error($sformatf("%s, %s: the commit and the load did not meet as intended", what,
+                          names[scenario]));
+  end
+  expect_probe_clean(what);
+  env.cover_hit("guard rollback with a commit pending");
+  finish();
+endtask
+
+// -----------------------------------------------------------------------------
+// OOB_THRESH written while the fold measure flags a tone at 0.95 pi
+// -----------------------------------------------------------------------------
+task automatic test_guard_oob_thresh();
+  bit [31:0] steps[$] = '{0, 32'h4E20, 32'hFFFF_FFFF, 32'h4E20, 1, 32'h4E20, 0};
+  int holds[$] = '{40, 40, 40, 40, 30, 30, 30};
+  longint tone_at, flagged, toggles;
+  bit [31:0] status, power;
+  string what = "OOB_THRESH";
+  env.budget = 1500;
+  start();
+  oob_band_settings(1);
+  tone_at = env.reset_end + OOB_QUIET_CYCLES;
+  env.conv.add_tone(0.3, 0.95 * PI, 0.3, 16 * tone_at, 16 * (tone_at + OOB_TONE_CYCLES));
+  wait_cycle(tone_at + 150);
+  apb_read(REG_OOB_POWER, power);
+  apb_read(REG_STATUS, status);
+  $display("%s: OOB_POWER %0d, STATUS.OOB %0d before the writes", what, power, status[10]);
+  if (!status[10] || power > 32'h0000_4E20)
+    env.error($sformatf("%s: the tone is not flagged by the fold measure alone", what));
+
+  // Thresholds across the fold measure's reserved power, 12 clocks each
+  for (int e = 14; e <= 27; e++) begin
+    steps.push_back(32'h1 << e);
+    holds.push_back(12);
+  end
+  steps.push_back(32'h4E20);
+  holds.push_back(30);
+  toggles = gp_oob_toggles;
+  flagged = env.beats_oob;
+  foreach (steps[i]) begin
+    apb_write(REG_OOB_THRESH, steps[i]);
+    tick(holds[i]);
+  end
+  wait_cycle(tone_at + OOB_TONE_CYCLES + LAT_TOTAL);
+  apb_write(REG_OOB_THRESH, 0);
+  tick(20);
+
+  $display("%s: %0d writes, %0d while the fold measure flags, %0d of them to 0, %0d flag changes",
+           what, gp_thresh_changes, gp_thresh_while_fold, gp_thresh_zero_while_fold,
+           gp_oob_toggles - toggles);
+  expect_probe_clean(what);
+  if (gp_thresh_while_fold < 4 || gp_thresh_zero_while_fold < 1)
+    env.error($sformatf("%s: %0d writes while the fold measure flags, %0d to 0", what,
+                        gp_thresh_while_fold, gp_thresh_zero_while_fold));
+  if (gp_oob_toggles - toggles < 8)
+    env.error($sformatf("%s: OOB changed %0d times", what, gp_oob_toggles - toggles));
+  if (env.beats_oob == flagged) env.error($sformatf("%s: no beat flagged", what));
+  env.cover_hit("guard OOB_THRESH written while the fold measure flags");
+  finish();
+endtask

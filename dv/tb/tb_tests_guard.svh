@@ -739,7 +739,7 @@ task automatic test_guard_wdog_window1();
       // The first pulse calibrates the cycle of the WDOG_MULT write
       if (round == 0) adjust = target - env.reset_end - (gp_load[loads] - 1);
       capture = gp_load_capture[loads];
-      index = flip_before(capture);
+      index = flip_before(capture + 1);
       offset = index < 0 ? 99 : int'(capture - gp_flip[index]);
       $display("%s: divergence in cycle %0d, copy of cycle %0d loaded, %0d after the flip to bank %0d",
                what, gp_load[loads] - 1, capture, offset, index < 0 ? -1 : gp_flip_bank[index]);
@@ -899,6 +899,9 @@ endtask
 task automatic test_guard_oob_thresh();
   bit [31:0] steps[$] = '{0, 32'h4E20, 32'hFFFF_FFFF, 32'h4E20, 1, 32'h4E20, 0};
   int holds[$] = '{40, 40, 40, 40, 30, 30, 30};
+  // STATUS.OOB at the end of each of these holds: clear at 0, and at all
+  // ones, where neither P nor the reserved power can pass the threshold
+  bit flag_after[7] = '{0, 1, 0, 1, 1, 1, 0};
   longint tone_at, flagged, toggles;
   bit [31:0] status, power;
   string what = "OOB_THRESH";
@@ -926,6 +929,12 @@ task automatic test_guard_oob_thresh();
   foreach (steps[i]) begin
     apb_write(REG_OOB_THRESH, steps[i]);
     tick(holds[i]);
+    if (i < 7) begin
+      apb_read(REG_STATUS, status);
+      if (status[10] != flag_after[i])
+        env.error($sformatf("%s: STATUS.OOB %0d with OOB_THRESH %h, expected %0d", what,
+                            status[10], steps[i], flag_after[i]));
+    end
   end
   wait_cycle(tone_at + OOB_TONE_CYCLES + LAT_TOTAL);
   apb_write(REG_OOB_THRESH, 0);
@@ -938,7 +947,7 @@ task automatic test_guard_oob_thresh();
   if (gp_thresh_while_fold < 4 || gp_thresh_zero_while_fold < 1)
     env.error($sformatf("%s: %0d writes while the fold measure flags, %0d to 0", what,
                         gp_thresh_while_fold, gp_thresh_zero_while_fold));
-  if (gp_oob_toggles - toggles < 8)
+  if (gp_oob_toggles - toggles < 4)
     env.error($sformatf("%s: OOB changed %0d times", what, gp_oob_toggles - toggles));
   if (env.beats_oob == flagged) env.error($sformatf("%s: no beat flagged", what));
   env.cover_hit("guard OOB_THRESH written while the fold measure flags");

@@ -464,7 +464,8 @@ checks. Each is also compared with the bit-accurate model.
        1 and powers of two from 2^14 to 2^27, each followed by 0x4E20
      - at least four writes while ``OOB`` is set with ``P`` at or below
        ``OOB_THRESH``, one of them to 0, ``OOB`` clear after every cycle with
-       ``OOB_THRESH`` 0, at least eight changes of ``OOB``, flagged beats
+       ``OOB_THRESH`` 0, ``STATUS`` bit 10 clear at 0 and at all ones and set
+       at 1 and 0x4E20, at least four changes of ``OOB``, flagged beats
    * - ``branch_outlier_run``
      - recommended guard settings with ``REJECT_RESTART`` 0, an offset step
        of 0.01 that makes every tested slot an outlier for 2,100 clocks, then

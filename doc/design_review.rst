@@ -219,7 +219,10 @@ them.
        0.6 % of the stage), ``make pnr-unit RUN=mk_gsi_pass1_slot2`` (Pass 1
        slot 2, 2.0 %) and ``make pnr-unit RUN=mk_gsi_pass2`` (one Pass 2
        lane, 2.8 %) and ``make pnr-unit RUN=mk_gsi_pass1`` (Pass 1 slot 0,
-       2.7 %, second attempt), each met. The run ``mk_gsi_agsi`` (the aGSI
+       2.7 %). Pass 1 slot 0 met with its port delays from a register clock
+       pin, and Pass 1 slot 2 so on earlier RTL. The aGSI slot and the Pass 2
+       lane met only with port delays from the ideal clock edge (Merak-TIADC
+       Build and Check Flow, section 7.4). The run ``mk_gsi_agsi`` (the aGSI
        unit at three slots) was not made, and Pass 1 slot 1 has no run, so
        these have no layout (known issue).
    * - R12

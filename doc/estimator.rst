@@ -1183,13 +1183,15 @@ layout of the Datapath and Unit Contract, section 6.
      - mk_pbank
      - 1, 16x24 each
      - ``L``
-     - rollback load and the last good copy
+     - rollback load and the last good copy, which mk_pbank reads only in ``L``
    * - ``bank_active``, ``bank_a_alpha`` .. ``bank_b_phi``
      - mk_pbank
      - mk_guard
      - 1, 16x24 each
      - any
-     - raw snapshots for the candidate copy
+     - raw snapshots for the candidate copy. The bank active in a cycle must hold
+       its values in the next one, because mk_guard reads the snapshot one cycle
+       after the capture
    * - ``gd_oob``
      - mk_guard
      - mk_regs
@@ -1354,9 +1356,9 @@ failure.
      - Worst slack
      - Worst path
    * - mk_guard
-     - 76,647
-     - -39.6 ps
-     - ``u_oob.reserved_count_reg[4]`` to ``u_oob.ratio_reg``
+     - 73,466
+     - +301.5 ps
+     - ``cfg_wdog_mult[1]`` to ``u_wdog.wd_floor[1]``
    * - mk_farrow_est
      - 123,955
      - +2.5 ps
@@ -1368,13 +1370,15 @@ failure.
        ``phi_reg[1][14]``
 
 The mk_guard row comes from ``make synth-unit UNIT=mk_guard`` at commit
-``fa552b0`` with the residual test, acquisition, watchdog and out-of-band
+``a5e3e6b`` with the residual test, acquisition, watchdog and out-of-band
 monitor with its fold measure (``mk_guard_resid``, ``mk_guard_wdog``,
 ``mk_guard_oob``), with the 10 % input budget of ``syn/constraint.sdc`` on
-``nl_test_lane`` and ``nl_test_error``, which leave mk_nlms registers. Setup
-fails at 5 endpoints in the out-of-band monitor (``ratio_reg`` and two tap
-products) and in the mean of the residual test, none of them on a watchdog
-path. The fast (BC) corner meets hold with a worst slack of +36.7 ps.
+``nl_test_lane`` and ``nl_test_error``, which leave mk_nlms registers. The
+sums of the monitor, the running residual and the divergence decision are
+carry-save trees with one carry-propagate add each, the two products of the
+fold ratio are registered before their compare, and the watchdog copies take
+their enables from flops one cycle after the decision. The fast (BC) corner
+meets hold with a worst slack of +36.7 ps.
 
 The mk_farrow_est row comes from ``make synth-unit UNIT=mk_farrow_est`` at
 commit ``0952f7e``. In mk_farrow_est the products ``G_l*ac`` and ``G_l*as``

@@ -285,8 +285,8 @@ synth-stage-sta``, ``make synth-stage-hold`` and ``make synth-glue-sta`` on
 commit ``d666040`` (same ``rtl/``, ``include/`` and ``syn/``) with every digest
 checked. Five netlists are of later commits, ``mk_regs`` of ``2ab3d29``
 (the ``rtl/`` of ``cd3b016``), ``mk_pbank`` of ``c009974``, the stage of
-``19f82e7``, and ``mk_calsched`` of ``b9e73f2`` and ``mk_guard`` of
-``fa552b0`` (both ``NUM_CORES=1``). These are the netlists of section 10.4.
+``19f82e7``, ``mk_calsched`` of ``b9e73f2`` (``NUM_CORES=1``) and ``mk_guard``
+of ``a5e3e6b``. These are the netlists of section 10.4.
 
 .. table:: Netlists of the present RTL, clock 1875 ps
 
@@ -297,7 +297,7 @@ checked. Five netlists are of later commits, ``mk_regs`` of ``2ab3d29``
    ``mk_bweq``         ``6e56c4359e``  178,543    +574.9 ps   +36.7 ps              21 min 29 s, 0.9 GB
    ``mk_farrow_est``   ``fad4ba7928``  123,955    +2.5 ps     +36.7 ps              10 min 49 s, 0.6 GB
    ``mk_pbank``        ``3dd631c9dd``  67,222     +428.1 ps   +36.7 ps              about 4 min
-   ``mk_guard``        ``36cd6a1271``  76,647     -39.6 ps    +36.7 ps              3 min 37 s, 0.5 GB
+   ``mk_guard``        ``9dea403348``  73,466     +301.5 ps   +36.7 ps              2 min 52 s, 0.5 GB
    ``mk_regs``         ``4067d20929``  29,224     +716.0 ps   +47.4 ps              2 min 23 s, 0.3 GB
    ``mk_ogcorr``       ``fec5e422c4``  29,157     +333.8 ps   +48.3 ps              165 s, 0.2 GB
    ``mk_calsched``     ``036504cfdc``  9,985      +309.2 ps   +1.4 ps               35 s, 0.2 GB
@@ -309,10 +309,9 @@ checked. Five netlists are of later commits, ``mk_regs`` of ``2ab3d29``
 
 Every netlist meets both checks, except the hold of ``mk_axis_out`` at its
 macro write pins, where with ideal clocks a flop that drives a macro pin is 1
-to 2 ps short of the 50 ps macro hold, and the setup of ``mk_guard``. That
-netlist misses at 5 endpoints, by 39.6 ps at ``u_oob.ratio_reg``, 19.3 ps at
-``u_resid.mean_reg`` and 15.4 ps at the tap products of ``u_oob``, none of
-them on a path through the watchdog. The stage netlist keeps aGSI
+to 2 ps short of the 50 ps macro hold. The worst path of ``mk_guard`` runs
+from ``cfg_wdog_mult`` through the divergence decision into the floor
+``u_wdog.wd_floor``. The stage netlist keeps aGSI
 (171,978 cells), Pass 1 slots 0, 1 and 2 (79,079, 83,403 and 69,561), one
 Pass 2 lane (92,935) and its own module (20,294). It was timed by ``make
 synth-stage-sta`` and ``make synth-stage-hold``. Every kept module meets
@@ -330,6 +329,7 @@ are given below.
    ===========  ==============  ======  =========  ========  ==============================================
    ``7ab2cf1``  ``20a59c72e7``  64,963  +149.9 ps  +36.7 ps  before the fold measure of the out-of-band monitor
    ``b9e73f2``  ``7136a0d7fe``  76,720  +23.3 ps   +36.7 ps  before the watchdog window count from 1
+   ``fa552b0``  ``36cd6a1271``  76,647  -39.6 ps   +36.7 ps  before the carry-save sums and the late watchdog copies
    ===========  ==============  ======  =========  ========  ==============================================
 
 7. Layout
@@ -473,7 +473,7 @@ SDC read of the flow (its ``synth`` target) on the present RTL.
    ``mk_calsched``         ``msigma_reg[0]``          ``unit_clock.sdc``
    ``mk_ogcorr``           ``tag1_reg[0]``            ``unit_clock.sdc``
    ``mk_regs``             ``ctrl_reg[0]``            ``unit_clock.sdc``
-   ``mk_guard``            ``u_oob.data_reg[1][0]``   ``unit_clock.sdc``
+   ``mk_guard``            ``u_oob.hp_reg[0]``        ``unit_clock.sdc``
    ``mk_pbank``            ``bank_a_g[0]``            ``unit_clock.sdc``
    ``mk_guard_resid``      ``magnitude_reg[0]``       ``unit_clock.sdc``
    ``mk_guard_wdog``       ``count_reg[0]``           ``unit_clock.sdc``

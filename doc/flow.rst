@@ -592,7 +592,7 @@ times, with two to eight threads on a shared machine, are upper bounds.
    ``mk_calsched``         ``02a4d62``  register pin          9,985      10,496  +59.4 ps   +8.9 ps   +604.2 ps   +67.4 ps   0    29 min, 3.8 GB       met
    ``mk_ogcorr``           ``08798f4``  register pin          29,157     31,959  +42.9 ps   +39.4 ps  +886.3 ps   +89.5 ps   0    23 min, 8.7 GB       met
    ``mk_regs``             ``08798f4``  register pin          29,224     38,724  +81.2 ps   +49.6 ps  +657.7 ps   +103.5 ps  0    1 h 7 min, 13.2 GB   met
-   ``mk_guard``            ``fa552b0``  register pin          76,647     82,641  -77.5 ps   +21.2 ps  not given   not given  0    1 h 18 min, 23.2 GB  setup missed
+   ``mk_guard``            ``af11bc1``  register pin          73,466     77,982  +93.9 ps   +24.7 ps  +603.6 ps   +55.0 ps   0    1 h 3 min, 23.1 GB   met
    ``mk_guard``            ``7ab2cf1``  register pin          64,963     69,569  +41.7 ps   +25.2 ps  +600.5 ps   +54.0 ps   0    1 h 13 min, 21.5 GB  met, earlier RTL
    ``mk_pbank``            ``c009974``  register pin          67,222     77,587  +35.1 ps   +16.2 ps  +336.2 ps   +46.7 ps   0    1 h 26 min, 23.0 GB  met
    ``mk_gsi_pass1``        ``5848a81``  register pin          54,096     55,678  +349.5 ps  +34.0 ps  +708.7 ps   +67.9 ps   0    1 h 5 min, 15.4 GB   met
@@ -616,19 +616,17 @@ out-of-band monitor (``6ae58eb``), ``mk_guard_resid`` from before the outlier
 test on the folded error (``e6cd8bc``) and ``mk_gsi_pass1_slot2`` from before
 the register stage on the window select (``19f82e7``).
 
-``mk_guard`` at ``fa552b0`` misses setup at 1,256 endpoints, as read from its
-routed database with OpenSTA. The worst paths run from ``u_oob.reserved_count_reg``
-through the leaky sums of the fold measure into ``u_oob.ratio_reg``, and most
-others from ``cfg_wdog_mult`` through the product with the floor and from
-``nl_test_error`` through the residual test into about 2,400 copy enables of
-the watchdog, each path in one clock.
+The least setup slack of ``mk_guard`` is on the path from ``cfg_wdog_mult[6]``
+through the divergence decision into the floor ``u_wdog.wd_floor[10]``, and
+its least hold slack between two entries of the block history of the
+out-of-band monitor.
 
 The runs at ``08798f4`` had four threads each, one after the other, the run
 at ``02a4d62`` two, and the stage runs four each. ``mk_guard`` at ``7ab2cf1``
 ran to global routing with two threads and then with six in the same work
 folder, and ``mk_pbank`` with four and then six, so their times are the sums
 of their steps. The detailed routing of ``mk_gsi_pass1`` waited 5 minutes for
-memory, which its time includes. ``mk_pbank`` and ``mk_guard`` at ``fa552b0``
+memory, which its time includes. ``mk_pbank`` and ``mk_guard`` at ``af11bc1``
 ran with swap files of 12 GB and 16 GB, because their detailed routing peaked
 above the 22 GB that the 24 GB machine leaves free. After global routing
 ``mk_pbank`` missed setup by 1.76 ps at one output port, on the path from the
@@ -676,6 +674,9 @@ flipped macro.
    ``mk_guard``, third       ``063dfff``             stopped in detailed routing, setup -108.8 ps after global routing at
                                                      2,403 endpoints from ``cfg_wdog_window`` through the window end into
                                                      the watchdog copies, 76,720 cells
+   ``mk_guard``, fourth      ``fa552b0``             setup -77.5 ps at 1,256 endpoints from the fold ratio compare and from
+                                                     ``cfg_wdog_mult`` and ``nl_test_error`` into about 2,400 copy enables
+                                                     in one clock, hold +21.2 ps, 0 DRC, 82,641 cells, 1 h 18 min, 23.2 GB
    ========================  ======================  =========================================================================
 
 7.5 Not Laid Out

@@ -210,8 +210,7 @@ are reported without failing it. The open items are listed in the table.
        every kept module by ``make synth-stage-sta`` and ``make
        synth-stage-hold``, and the glue against the unit boundaries by ``make
        synth-glue-sta``. All of them meet both checks, except the hold of
-       ``mk_axis_out`` at its macro write pins with ideal clocks and the
-       setup of ``mk_guard``.
+       ``mk_axis_out`` at its macro write pins with ideal clocks.
        What has not run on the present RTL is ``make synth`` as one run,
        with its steps side by side, so its wall-clock time and the step
        times of its table are not measured. The limits of section 6.4 still
@@ -232,9 +231,8 @@ are reported without failing it. The open items are listed in the table.
        corner only. The layout check fails a run on those two only, and
        reports setup at the fast corner and hold at the slow corner without
        failing it (Merak-TIADC Build and Check Flow, sections 6.4 and 7.3).
-       These two figures are given for every completed layout but the whole
-       ``mk_guard`` of the present RTL, for which they were not reported
-       (section 7.4). No synthesis target fails on a negative slack, so its
+       These two figures are given for every completed layout (section
+       7.4). No synthesis target fails on a negative slack, so its
        table must be read.
    * - The register-file macro views are incomplete
      - ``fakeregfile_64x64`` has one typical Liberty view (25 C, 0.7 V),
@@ -263,16 +261,6 @@ are reported without failing it. The open items are listed in the table.
        ``scripts/pnr_table.py``. None of them has been laid out again. The
        runs and their ports are listed in section 7.4, which also names the
        three met layouts of earlier RTL of their module.
-   * - ``mk_guard`` misses setup
-     - With the fold measure of the out-of-band monitor, ``make synth-unit
-       UNIT=mk_guard`` misses setup at the ratio compare of the fold measure,
-       the running mean of the residual test and two tap products, and the
-       whole-unit layout also at the divergence decision of the watchdog,
-       which takes ``cfg_wdog_mult`` through the product with the floor and
-       ``nl_test_error`` through the residual into about 2,400 copy enables
-       in one clock. Hold is met in both. The figures are in the Merak-TIADC
-       Build and Check Flow, sections 6.6 and 7.4. No register stage has been
-       added to these paths.
    * - Gate-level simulation covers part of the design
      - On the netlists of the present RTL, ``make gate`` matched the model
        exactly in ``top.smoke`` and ``top.mode_change`` with every unit

@@ -144,14 +144,13 @@ their figures were not recorded. The full tables are in the Merak-TIADC Verifica
 | Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | `aa9fb0e` |
 | CI time | at most two hours on two cores, aims at half an hour | 18 min on eight cores; on two cores 28 min at `a8c39e2`, not measured since | `.ci/run` | `aa9fb0e` |
 | Synthesis, one whole run | full-size design synthesized and timed, failing paths fixed in the RTL | every unit and the stage met, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 and +36.7 ps, 1 h 2 min, 6.2 GB peak | `make synth` | `aa03c9c` |
-| Synthesis, units of the present RTL | as above | both corners met in every unit but `mk_axis_out`, whose macro write pins miss hold by 1.4 ps with ideal clocks, and `mk_guard`, which misses setup (row below); `mk_regs` 29,224 cells at +716.0 and +47.4 ps, `mk_pbank` 67,222 cells at +428.1 and +36.7 ps, `mk_calsched` 9,985 cells at +309.2 and +1.4 ps | `make synth-unit UNIT=<unit>` | `0952f7e`, `mk_regs` at `2ab3d29`, `mk_pbank` at `c009974`, `mk_calsched` at `b9e73f2` |
+| Synthesis, units of the present RTL | as above | both corners met in every unit but `mk_axis_out`, whose macro write pins miss hold by 1.4 ps with ideal clocks; `mk_regs` 29,224 cells at +716.0 and +47.4 ps, `mk_pbank` 67,222 cells at +428.1 and +36.7 ps, `mk_guard` 73,466 cells at +301.5 and +36.7 ps, `mk_calsched` 9,985 cells at +309.2 and +1.4 ps | `make synth-unit UNIT=<unit>` | `0952f7e`, `mk_regs` at `2ab3d29`, `mk_pbank` at `c009974`, `mk_guard` at `a5e3e6b`, `mk_calsched` at `b9e73f2` |
 | Synthesis, stage and glue of the present RTL | as above | stage 1,911,275 cells at +258.0 and +36.7 ps, glue at +1253.1 and +21.7 ps | `make synth-stage-netlist`, `make synth-glue-netlist`, then `make synth-stage-sta`, `make synth-stage-hold`, `make synth-glue-sta` | stage at `19f82e7`, glue made at `0952f7e` and timed at `d666040` |
-| Layout, port delays from a register clock pin | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | `mk_ingest`, `mk_axis_out`, `mk_calsched`, `mk_ogcorr`, `mk_regs`, `mk_pbank` and Pass 1 slot 0 met on the present RTL with 0 DRC, least setup slack +35.1 ps (`mk_pbank`) and least hold slack +0.1 ps (`mk_axis_out`), and `mk_guard` and Pass 1 slot 2 met on earlier RTL (Merak-TIADC Build and Check Flow, section 7.4, Results) | `make pnr-unit RUN=<run>`, with `make pnr-budget RUN=<run>` first for the Pass 1 runs | `08798f4`, `02a4d62`, `c009974`, `5848a81`, earlier RTL at `7ab2cf1` and `6e8736c` |
+| Layout, port delays from a register clock pin | every net routed, no router DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner | `mk_ingest`, `mk_axis_out`, `mk_calsched`, `mk_ogcorr`, `mk_regs`, `mk_pbank`, `mk_guard` (77,982 cells at +93.9 and +24.7 ps) and Pass 1 slot 0 met on the present RTL with 0 DRC, least setup slack +35.1 ps (`mk_pbank`) and least hold slack +0.1 ps (`mk_axis_out`), and Pass 1 slot 2 met on earlier RTL (Merak-TIADC Build and Check Flow, section 7.4, Results) | `make pnr-unit RUN=<run>`, with `make pnr-budget RUN=<run>` first for the Pass 1 runs | `08798f4`, `02a4d62`, `c009974`, `af11bc1`, `5848a81`, earlier RTL at `6e8736c` |
 | Layout, port delays from the ideal clock edge | as above | eight module runs met with 0 DRC only under the SDC of an earlier commit, which took some or all port delays from the ideal clock edge, so each would fail the present check: `mk_guard_resid` (of earlier RTL), `mk_pbank_div`, `mk_gsi_agsi` at one slot, `mk_bweq_lane`, `mk_cos_lookup`, `mk_nlms_loop`, `mk_nlms_norm` and one Pass 2 lane, least setup slack +3.7 ps (`mk_nlms_norm`), least hold slack +23.9 ps (`mk_nlms_loop`), each with its ports in the Build and Check Flow, section 7.4 | `make pnr-unit RUN=<run>`, with `make pnr-budget RUN=<run>` first for `mk_nlms_loop` and `mk_gsi_pass2` | `10af748`, `0d1668a`, `0952f7e`, `fdf5898`, `6e8736c` |
-| `mk_guard` of the present RTL | synthesis and layout as above | setup missed, 76,647 cells at -39.6 and +36.7 ps in synthesis, and 82,641 cells at -77.5 and +21.2 ps with 0 DRC in layout | `make synth-unit UNIT=mk_guard`, `make pnr-unit RUN=mk_guard` | `fa552b0` |
-| Gate level, unit netlists and glue | the netlist passes one top-level test | `top.smoke`, `top.mode_change`, `top.bandwidth` and `top.apb_read_timing` exact with every unit netlist and the glue, `top.soak` exact with `mk_farrow_est` and `mk_bweq` | `make gate` | `d666040`, `mk_regs` at `2ab3d29`, `mk_pbank` at `c009974`, `mk_calsched` at `b9e73f2`, `mk_guard` at `fa552b0` |
+| Gate level, unit netlists and glue | the netlist passes one top-level test | `top.smoke`, `top.mode_change`, `top.bandwidth` and `top.apb_read_timing` exact with every unit netlist and the glue, `top.soak` exact with `mk_farrow_est` and `mk_bweq` | `make gate` | `d666040`, `mk_regs` at `2ab3d29`, `mk_pbank` at `c009974`, `mk_calsched` at `b9e73f2`, `mk_guard` at `a645c39` |
 | Gate level, stage netlist | as above | the four tests exact with the own module and Pass 1 slots 0 to 2 of the present stage netlist, `top.smoke` and `top.mode_change` exact with the aGSI and Pass 2 modules of the netlist before the window register | `make gate GATE_UNITS=stage.<part>` | `5848a81`, `a8c39e2`; aGSI and Pass 2 at `0952f7e`, `d666040` |
-| X-start | from X in Icarus, every control output known after reset | passed with resets of one and four edges for every unit netlist, the own module of the stage and the glue wiring | `make gate-reset` | `d6e63f4`, `14a9fe4`, `2ab3d29`, `c009974`, `5848a81`, `b9e73f2`, `fa552b0`, the glue before `d6e63f4` |
+| X-start | from X in Icarus, every control output known after reset | passed with resets of one and four edges for every unit netlist, the own module of the stage and the glue wiring | `make gate-reset` | `d6e63f4`, `14a9fe4`, `2ab3d29`, `c009974`, `5848a81`, `b9e73f2`, `af11bc1`, the glue before `d6e63f4` |
 | X-start, single-reset removals | (no requirement) | 10 of 13 found, the 3 missed never reach a port | `make gate-reset-break` | `d6e63f4`, `14a9fe4` |
 
 ## 5. Known Issues
@@ -164,8 +163,7 @@ and `top.guard_oob_band_082`, a tone at 0.82 pi that the out-of-band monitor
 does not flag.
 In the bandwidth model target 2 is met only at its own reference frequency.
 The eight module layouts of section 4 with port delays from the ideal clock
-edge have not been laid out again, and `mk_guard` misses setup in synthesis
-and in layout. The layouts of earlier RTL, the logic without a layout, the CI time against
+edge have not been laid out again. The layouts of earlier RTL, the logic without a layout, the CI time against
 its half-hour aim and the gate-level runs, which cover the design one part at
 a time, are open as well. Cascaded timing and bandwidth compensation, the first item
 of the later work, is not built.

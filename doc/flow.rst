@@ -747,13 +747,15 @@ expected, 8 formal runs, 33 mutants killed and 100 % of lines and branches.
    ``a8c39e2``  2      28 min (1,704 s)  86         not given        not given
    ``c71eb6f``  8      20 min (1,197 s)  108        1,089 s          2,867 s user, 189 s system
    ``aa9fb0e``  8      18 min (1,075 s)  114        not given        not given
+   ``c6b9b70``  8      21 min (1,254 s)  117        not given        3,031 s user, 185 s system
    ===========  =====  ================  =========  ===============  ==================================
 
 The RTL of ``0952f7e`` and ``7fbdee1`` is that of ``de623b8``, and ``make ci``
 reads the same files at ``ae9f49f`` as at ``7cc2e53``. The run at ``bdda73b``
 shared eight cores with a layout run of four threads, and the run at
 ``a8c39e2`` ran on cores 0 and 1 while detailed routing, gate-level builds and
-the stage timing used the others. Every run is inside the two hours that CI
+the stage timing used the others. The run at ``c6b9b70`` shared the machine
+with an X-start run of one netlist. Every run is inside the two hours that CI
 must keep, and the two-core runs at ``0952f7e`` and ``7fbdee1`` miss the half
 hour that it aims at, mostly in the top-level build.
 
@@ -881,7 +883,8 @@ is that of Verilator.
    ``mk_ogcorr+mk_regs``                       58,653   3.3 GB  four exact        ``d666040``  ``fec5e422c4``, ``46ca5c70a4``
    ``mk_regs``                                 29,224   2.8 GB  four exact        ``2ab3d29``  ``4067d20929``
    ``mk_calsched+mk_guard``                    86,705   3.9 GB  four exact        ``b9e73f2``  ``036504cfdc``, ``7136a0d7fe``
-   ``mk_guard``                                76,647   3.7 GB  four exact        ``fa552b0``  ``36cd6a1271``
+   ``mk_guard``                                73,466   3.6 GB  four exact        ``a645c39``  ``9dea403348``
+   ``mk_guard``, final netlist of its layout   77,982   3.6 GB  four exact        ``af11bc1``  layout at ``af11bc1``
    ``mk_pbank``                                67,222   3.4 GB  four exact        ``c009974``  ``3dd631c9dd``
    ``mk_farrow_est``                           123,955  5.1 GB  four, soak exact  ``d666040``  ``fad4ba7928``
    ``mk_bweq``                                 178,543  6.3 GB  four, soak exact  ``d666040``  ``6e56c4359e``
@@ -894,7 +897,10 @@ is that of Verilator.
    ``stage.pass2``                             94,155   4.4 GB  two exact         ``d666040``  stage ``c36e7e5343``
    ==========================================  =======  ======  ================  ===========  ==========================================
 
-The RTL of ``0952f7e`` is that of ``de623b8``. The first entry ran with the
+The final netlist of the ``mk_guard`` layout ran with ``GATE_NETLISTS=mk_guard=<work
+folder>/results/asap7/mk_guard/base/6_final.v``, and its cells include the
+buffers and tap cells of the layout. The RTL of ``0952f7e`` is that of
+``de623b8``. The first entry ran with the
 ``mk_calsched`` netlist before the held sequence (``a717c0f965``), and the
 ``mk_calsched+mk_guard`` entry with the ``mk_guard`` netlist before the
 watchdog window count from 1 (``7136a0d7fe``). The aGSI and Pass 2 modules,
@@ -918,7 +924,8 @@ netlists take no held valid, ran before it.
    ``mk_axis_out``     68           1,024   ``d6e63f4``         passed
    ``mk_ogcorr``       88           512     ``14a9fe4``         passed, 3 and 6 hold samples
    ``mk_regs``         998          2,048   ``2ab3d29``         passed, 362 and 354 APB reads checked
-   ``mk_guard``        564          2,048   ``fa552b0``         passed, 2 and 8 hold samples
+   ``mk_guard``        579          2,048   ``af11bc1``         passed, 2 and 8 hold samples
+   ``mk_guard`` final  580          2,048   ``af11bc1``         passed, 2 and 8 hold samples, final netlist of its layout
    ``mk_farrow_est``   26           1,024   ``d6e63f4``         passed, 5 and 8 hold samples
    ``mk_nlms``         101          1,024   ``d6e63f4``         passed, 1 and 4 hold samples
    ``mk_pbank``        5,855        2,048   ``c009974``         passed

@@ -168,8 +168,8 @@ are reported without failing it. The open items are listed in the table.
    * - Continuous integration can take longer than the half hour it aims at
      - ``.ci/run`` on a fresh clone took 32 min at ``0952f7e``, 40 min at
        ``7fbdee1`` and 28 min at ``a8c39e2`` on two cores, each on a machine
-       shared with other builds, and 20 min at ``c71eb6f`` and 18 min at
-       ``aa9fb0e`` on eight cores, not measured on two (Merak-TIADC Build and Check Flow, section 9.1), well
+       shared with other builds, and 20 min at ``c71eb6f``, 18 min at
+       ``aa9fb0e`` and 21 min at ``c6b9b70`` on eight cores, not measured on two (Merak-TIADC Build and Check Flow, section 9.1), well
        inside the two hours that it must keep. The build of the
        top-level testbench takes most of it (1,226 s and 1,503 s of the first
        two).

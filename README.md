@@ -121,7 +121,7 @@ Each figure below was measured by the make target of its row at the commit
 given. Simulations ran at seed 1, and timing is at 1875 ps with setup at the
 slow corner and hold at the fast corner. The requirement column holds the
 customer's figure. The RTL of `0952f7e` and `7fbdee1` is that of `de623b8`.
-The target tests passed again in the CI runs at `bdda73b`, `a8c39e2`, `c71eb6f` and `aa9fb0e`, where
+The target tests passed again in the CI runs at `bdda73b`, `a8c39e2`, `c71eb6f`, `aa9fb0e` and `c6b9b70`, where
 their figures were not recorded. The full tables are in the Merak-TIADC Verification Plan, section
 5, the Convergence Study, section 9, and the Build and Check Flow, sections
 6.5, 6.6, 7.4, 7.5, 9.1 and 10.4.
@@ -134,15 +134,15 @@ their figures were not recorded. The full tables are in the Merak-TIADC Verifica
 | Target 3, robustness | every event flagged, no parameter moves more than 1e-3, SNDR outside the events within 1 dB | four seeds, largest move 6.91e-4 (seed 4), worst SNDR 57.42 dB against 57.79 dB (seed 3), every replaced sample rejected and flagged | `make test T='top.target3_robustness top.target3_robustness_seed*'` | `0952f7e`, `7fbdee1` |
 | Target 3, robustness, steady-state step | as above | `MU` 0.125 from clock 1,200 (Estimator specification, section 7.11), four seeds, largest move 2.35e-4 (seed 2), worst SNDR 59.32 dB against 59.49 dB (seed 3), every replaced sample rejected and flagged | `make test T='top.target3_robustness_steady*'` | `05f9ed2` |
 | Target 4, latency | fixed, at most 120 cycles with six iterations, the same in every mode, readable | 107 cycles for 1,620 beats over 112 mode settings, `LATENCY` reads 107 | `make test T=top.target4_latency` | `0952f7e`, `7fbdee1` |
-| Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every top-level test | `make test` | `aa9fb0e` |
+| Exact match | output equals the bit-accurate model | every beat, strobe, DAC word and APB response, and `irq` in every cycle, in every top-level test | `make test` | `c6b9b70` |
 | Block-parallel form | convergence shown against a double-precision model | two-pass aGSI-Q with the committed tables 60.9 dB against 61.1 dB for the sequential aGSI in the target 1 case, largest shortfall 0.4 dB | `make study` | `5b19c63` |
-| Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | `aa9fb0e` |
-| Lint | Verilator `-Wall` and slang clean, every waiver with a reason | passed | `make lint` | `aa9fb0e` |
-| Elaboration | no latch, loop, undriven or multiply driven net | passed | `make elab` | `aa9fb0e` |
-| Code coverage | 90 % of lines and branches, the cover points of the test plan | 100 % of 393 lines and 463 branches, every cover point hit | `make coverage` | `aa9fb0e` |
-| Formal | proofs at small sizes of ordering, ownership, loss and progress | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | `aa9fb0e` |
-| Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | `aa9fb0e` |
-| CI time | at most two hours on two cores, aims at half an hour | 18 min on eight cores; on two cores 28 min at `a8c39e2`, not measured since | `.ci/run` | `aa9fb0e` |
+| Coefficient tables | frequency response checked by the design script | within the bound of every subfilter | `make coeffs-check` | `c6b9b70` |
+| Lint | Verilator `-Wall` and slang clean, every waiver with a reason | passed | `make lint` | `c6b9b70` |
+| Elaboration | no latch, loop, undriven or multiply driven net | passed | `make elab` | `c6b9b70` |
+| Code coverage | 90 % of lines and branches, the cover points of the test plan | 100 % of 392 lines and 473 branches, every cover point hit | `make coverage` | `c6b9b70` |
+| Formal | proofs at small sizes of ordering, ownership, loss and progress | 8 runs passed, a k-induction proof and a cover run each for `mk_axis_out`, `mk_calsched`, `mk_nlms` and `mk_pbank` | `make formal` | `c6b9b70` |
+| Mutants | 30 one-line faults, survivors killed or proved equivalent, at most 2 waived | 33 rows, 33 killed | `make mutants` | `c6b9b70` |
+| CI time | at most two hours on two cores, aims at half an hour | 21 min on eight cores; on two cores 28 min at `a8c39e2`, not measured since | `.ci/run` | `c6b9b70` |
 | Synthesis, one whole run | full-size design synthesized and timed, failing paths fixed in the RTL | every unit and the stage met, least setup slack +2.5 ps (`mk_farrow_est`), least hold slack +1.4 ps (`mk_calsched`), stage 1,983,885 cells at +59.4 and +36.7 ps, 1 h 2 min, 6.2 GB peak | `make synth` | `aa03c9c` |
 | Synthesis, units of the present RTL | as above | both corners met in every unit but `mk_axis_out`, whose macro write pins miss hold by 1.4 ps with ideal clocks; `mk_regs` 29,224 cells at +716.0 and +47.4 ps, `mk_pbank` 67,222 cells at +428.1 and +36.7 ps, `mk_guard` 73,466 cells at +301.5 and +36.7 ps, `mk_calsched` 9,985 cells at +309.2 and +1.4 ps | `make synth-unit UNIT=<unit>` | `0952f7e`, `mk_regs` at `2ab3d29`, `mk_pbank` at `c009974`, `mk_guard` at `a5e3e6b`, `mk_calsched` at `b9e73f2` |
 | Synthesis, stage and glue of the present RTL | as above | stage 1,911,275 cells at +258.0 and +36.7 ps, glue at +1253.1 and +21.7 ps | `make synth-stage-netlist`, `make synth-glue-netlist`, then `make synth-stage-sta`, `make synth-stage-hold`, `make synth-glue-sta` | stage at `19f82e7`, glue made at `0952f7e` and timed at `d666040` |

@@ -201,6 +201,14 @@ are reported without failing it. The open items are listed in the table.
        ``syn/config.mk`` clears the flow's adder map, so no run maps the
        library's full-adder cell, and the ABC area script builds the adder
        trees from simple cells.
+   * - Synthesis slack moves with unrelated RTL changes
+     - The ABC mapping of the flow reads a delay target with only a driving
+       cell and a load, and no port delays, and it maps each unit as one
+       netlist. Paths whose logic did not change moved by up to about 170 ps
+       between syntheses of ``mk_guard`` after changes elsewhere in the unit
+       (``u_resid.thr_reg`` from +135.0 to +325.9 ps). A synthesis figure of
+       one run is therefore no bound for the next, and only the layout of the
+       same commit counts for sign-off.
    * - ``make synth`` has not run on the present RTL as a whole
      - The synthesis table of the Merak-TIADC Build and Check Flow, section
        6.5, comes from one ``make synth`` at commit ``aa03c9c``, and no
